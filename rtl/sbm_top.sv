@@ -1,0 +1,415 @@
+// Sanibel-HBMC top level: four AXI4 ports, APB4 registers and one DFI-style channel.
+module sbm_top
+  import sbm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_auto_start,
+
+    // AXI4 WRITE ADDRESS
+    input  logic [NUM_PORTS-1:0]                 axi_awvalid,
+    output logic [NUM_PORTS-1:0]                 axi_awready,
+    input  logic [NUM_PORTS-1:0][  AXI_ID_W-1:0] axi_awid,
+    input  logic [NUM_PORTS-1:0][AXI_ADDR_W-1:0] axi_awaddr,
+    input  logic [NUM_PORTS-1:0][ AXI_LEN_W-1:0] axi_awlen,
+    input  logic [NUM_PORTS-1:0][           2:0] axi_awsize,
+    input  logic [NUM_PORTS-1:0][           1:0] axi_awburst,
+    input  logic [NUM_PORTS-1:0]                 axi_awlock,
+    input  logic [NUM_PORTS-1:0][ AXI_QOS_W-1:0] axi_awqos,
+
+    // AXI4 WRITE DATA
+    input  logic [NUM_PORTS-1:0]                 axi_wvalid,
+    output logic [NUM_PORTS-1:0]                 axi_wready,
+    input  logic [NUM_PORTS-1:0][AXI_DATA_W-1:0] axi_wdata,
+    input  logic [NUM_PORTS-1:0][AXI_STRB_W-1:0] axi_wstrb,
+    input  logic [NUM_PORTS-1:0]                 axi_wlast,
+
+    // AXI4 WRITE RESPONSE
+    output logic [NUM_PORTS-1:0]               axi_bvalid,
+    input  logic [NUM_PORTS-1:0]               axi_bready,
+    output logic [NUM_PORTS-1:0][AXI_ID_W-1:0] axi_bid,
+    output logic [NUM_PORTS-1:0][         1:0] axi_bresp,
+
+    // AXI4 READ ADDRESS
+    input  logic [NUM_PORTS-1:0]                 axi_arvalid,
+    output logic [NUM_PORTS-1:0]                 axi_arready,
+    input  logic [NUM_PORTS-1:0][  AXI_ID_W-1:0] axi_arid,
+    input  logic [NUM_PORTS-1:0][AXI_ADDR_W-1:0] axi_araddr,
+    input  logic [NUM_PORTS-1:0][ AXI_LEN_W-1:0] axi_arlen,
+    input  logic [NUM_PORTS-1:0][           2:0] axi_arsize,
+    input  logic [NUM_PORTS-1:0][           1:0] axi_arburst,
+    input  logic [NUM_PORTS-1:0]                 axi_arlock,
+    input  logic [NUM_PORTS-1:0][ AXI_QOS_W-1:0] axi_arqos,
+
+    // AXI4 READ DATA
+    output logic [NUM_PORTS-1:0]                 axi_rvalid,
+    input  logic [NUM_PORTS-1:0]                 axi_rready,
+    output logic [NUM_PORTS-1:0][  AXI_ID_W-1:0] axi_rid,
+    output logic [NUM_PORTS-1:0][AXI_DATA_W-1:0] axi_rdata,
+    output logic [NUM_PORTS-1:0][           1:0] axi_rresp,
+    output logic [NUM_PORTS-1:0]                 axi_rlast,
+
+    // PORT URGENCY
+    input logic [NUM_PORTS-1:0] port_urgent,
+
+    // APB4
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    output logic                  apb_pready,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pslverr,
+
+    // DFI CONTROL
+    output logic dfi_reset_n,
+    output logic dfi_cke,
+    output logic dfi_init_start,
+    input  logic dfi_init_complete,
+
+    // DFI COMMANDS, ONE SLOT PER PHASE
+    output logic [NUM_PHASES-1:0][       3:0] dfi_row_cmd,
+    output logic [NUM_PHASES-1:0][BANK_W-1:0] dfi_row_bank,
+    output logic [NUM_PHASES-1:0][ ROW_W-1:0] dfi_row_addr,
+    output logic [NUM_PHASES-1:0][       1:0] dfi_col_cmd,
+    output logic [NUM_PHASES-1:0][BANK_W-1:0] dfi_col_bank,
+    output logic [NUM_PHASES-1:0][ COL_W-1:0] dfi_col_addr,
+    output logic [NUM_PHASES-1:0]             dfi_col_ap,
+
+    // DFI WRITE DATA
+    output logic [NUM_PC-1:0][NUM_PHASES-1:0]                 dfi_wrdata_en,
+    output logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] dfi_wrdata,
+    output logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_MASK_W-1:0] dfi_wrdata_mask,
+
+    // DFI READ DATA
+    input logic [NUM_PC-1:0][NUM_PHASES-1:0]                 dfi_rddata_valid,
+    input logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] dfi_rddata
+);
+
+  // RESET
+  logic rst_sync_n;
+
+  sbm_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n_in  (rst_n),
+      .rst_n_out (rst_sync_n)
+  );
+
+  // REGISTERS
+  cfg_t                           cfg;
+  init_entry_t [INIT_ENTRIES-1:0] init_table;
+  logic                           regs_init_start;
+  logic                           init_started;
+  logic                           init_done;
+  logic                           pd_active;
+  logic                           sr_active;
+  pc_event_t   [      NUM_PC-1:0] pc_events;
+
+  sbm_regs u_regs (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .apb_psel         (apb_psel),
+      .apb_penable      (apb_penable),
+      .apb_pwrite       (apb_pwrite),
+      .apb_paddr        (apb_paddr),
+      .apb_pwdata       (apb_pwdata),
+      .apb_pstrb        (apb_pstrb),
+      .apb_pready       (apb_pready),
+      .apb_prdata       (apb_prdata),
+      .apb_pslverr      (apb_pslverr),
+      .regs_cfg         (cfg),
+      .regs_init_table  (init_table),
+      .regs_init_start  (regs_init_start),
+      .pwr_init_started (init_started),
+      .pwr_init_done    (init_done),
+      .pwr_pd_active    (pd_active),
+      .pwr_sr_active    (sr_active),
+      .pc_events        (pc_events)
+  );
+
+  // INIT AND POWER
+  pwr_pc_ctrl_t                                pwr_pc_ctrl;
+  pc_pwr_status_t [NUM_PC-1:0]                 pc_pwr_status;
+  row_cmd_t       [NUM_PC-1:0]                 pwr_row_cmd;
+  logic                                        pwr_bus_own;
+  logic                                        pwr_arb_hold;
+  logic           [NUM_PORTS-1:0]              port_active;
+
+  sbm_init_power u_init_power (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .cfg                  (cfg),
+      .init_table           (init_table),
+      .regs_init_start      (regs_init_start),
+      .init_auto_start      (init_auto_start),
+      .dfi_init_complete    (dfi_init_complete),
+      .pwr_dfi_reset_n      (dfi_reset_n),
+      .pwr_dfi_cke          (dfi_cke),
+      .pwr_dfi_init_start   (dfi_init_start),
+      .pwr_row_cmd          (pwr_row_cmd),
+      .pwr_bus_own          (pwr_bus_own),
+      .pwr_pc_ctrl          (pwr_pc_ctrl),
+      .pc_pwr_status        (pc_pwr_status),
+      .port_active          (port_active),
+      .pwr_arb_hold         (pwr_arb_hold),
+      .pwr_init_started     (init_started),
+      .pwr_init_done        (init_done),
+      .pwr_pd_active        (pd_active),
+      .pwr_sr_active        (sr_active)
+  );
+
+  // HOST PORTS
+  logic       [NUM_PORTS-1:0]                               port_rd_valid;
+  rd_access_t [NUM_PORTS-1:0]                               port_rd_access;
+  logic       [NUM_PORTS-1:0]                               port_rd_ready;
+  logic       [NUM_PORTS-1:0]                               port_wr_valid;
+  wr_access_t [NUM_PORTS-1:0]                               port_wr_access;
+  logic       [NUM_PORTS-1:0]                               port_wr_ready;
+  logic       [NUM_PORTS-1:0][   NUM_PC-1:0]                rr_fill_valid;
+  logic       [NUM_PORTS-1:0][   NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
+  logic       [NUM_PORTS-1:0]                               port_rr_read_valid;
+  logic       [NUM_PORTS-1:0][     PC_W-1:0]                port_rr_read_pc;
+  logic       [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]              port_rr_read_slot;
+  logic       [NUM_PORTS-1:0][AXI_DATA_W-1:0]               rr_port_read_data;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    sbm_axi_port u_axi_port (
+        .clk                (clk),
+        .rst_n              (rst_sync_n),
+        .cfg                (cfg),
+        .port_enable        (init_done),
+        .axi_awvalid        (axi_awvalid[p]),
+        .axi_awready        (axi_awready[p]),
+        .axi_awid           (axi_awid[p]),
+        .axi_awaddr         (axi_awaddr[p]),
+        .axi_awlen          (axi_awlen[p]),
+        .axi_awsize         (axi_awsize[p]),
+        .axi_awburst        (axi_awburst[p]),
+        .axi_awlock         (axi_awlock[p]),
+        .axi_awqos          (axi_awqos[p]),
+        .axi_wvalid         (axi_wvalid[p]),
+        .axi_wready         (axi_wready[p]),
+        .axi_wdata          (axi_wdata[p]),
+        .axi_wstrb          (axi_wstrb[p]),
+        .axi_wlast          (axi_wlast[p]),
+        .axi_bvalid         (axi_bvalid[p]),
+        .axi_bready         (axi_bready[p]),
+        .axi_bid            (axi_bid[p]),
+        .axi_bresp          (axi_bresp[p]),
+        .axi_arvalid        (axi_arvalid[p]),
+        .axi_arready        (axi_arready[p]),
+        .axi_arid           (axi_arid[p]),
+        .axi_araddr         (axi_araddr[p]),
+        .axi_arlen          (axi_arlen[p]),
+        .axi_arsize         (axi_arsize[p]),
+        .axi_arburst        (axi_arburst[p]),
+        .axi_arlock         (axi_arlock[p]),
+        .axi_arqos          (axi_arqos[p]),
+        .axi_rvalid         (axi_rvalid[p]),
+        .axi_rready         (axi_rready[p]),
+        .axi_rid            (axi_rid[p]),
+        .axi_rdata          (axi_rdata[p]),
+        .axi_rresp          (axi_rresp[p]),
+        .axi_rlast          (axi_rlast[p]),
+        .port_urgent        (port_urgent[p]),
+        .port_rd_valid      (port_rd_valid[p]),
+        .port_rd_access     (port_rd_access[p]),
+        .port_rd_ready      (port_rd_ready[p]),
+        .port_wr_valid      (port_wr_valid[p]),
+        .port_wr_access     (port_wr_access[p]),
+        .port_wr_ready      (port_wr_ready[p]),
+        .rr_fill_valid      (rr_fill_valid[p]),
+        .rr_fill_slot       (rr_fill_slot[p]),
+        .port_rr_read_valid (port_rr_read_valid[p]),
+        .port_rr_read_pc    (port_rr_read_pc[p]),
+        .port_rr_read_slot  (port_rr_read_slot[p]),
+        .rr_port_read_data  (rr_port_read_data[p]),
+        .port_active        (port_active[p])
+    );
+  end
+
+  // PORT ARBITERS AND PSEUDO-CHANNELS
+  localparam int unsigned RD_PAYLOAD_W = $bits(rd_access_t);
+  localparam int unsigned WR_PAYLOAD_W = $bits(wr_access_t);
+
+  logic          [NUM_PC-1:0][NUM_PORTS-1:0]                 rd_arb_grant;
+  logic          [NUM_PC-1:0][NUM_PORTS-1:0]                 wr_arb_grant;
+  rd_insert_t    [NUM_PC-1:0][INSERT_LANES-1:0]              rd_insert;
+  wr_insert_t    [NUM_PC-1:0][INSERT_LANES-1:0]              wr_insert;
+  queue_credit_t [NUM_PC-1:0]                                pc_queue_credit;
+  row_cmd_t      [NUM_PC-1:0]                                pc_row_cmd;
+  col_cmd_t      [NUM_PC-1:0][COL_SLOTS-1:0]                 pc_col_cmd;
+  wrdata_phase_t [NUM_PC-1:0][NUM_PHASES-1:0]                pc_wrdata;
+  rd_issue_t     [NUM_PC-1:0][COL_SLOTS-1:0]                 pc_rd_issue;
+  logic          [NUM_PC-1:0][COL_SLOTS-1:0][AXI_DATA_W-1:0] pc_fwd_data;
+  logic          [NUM_PC-1:0][1:0]                           rr_tag_credit;
+  logic          [NUM_PC-1:0][1:0]                           rr_fwd_credit;
+  logic          [NUM_PC-1:0]                                pc_refab_ready;
+  logic          [NUM_PC-1:0][NUM_PHASES-1:0]                mux_rddata_valid;
+  logic          [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] mux_rddata;
+
+  for (genvar c = 0; c < NUM_PC; c++) begin : g_pc
+    logic [NUM_PORTS-1:0]                                rd_req_valid;
+    logic [NUM_PORTS-1:0][RD_PAYLOAD_W-1:0]              rd_req_payload;
+    logic [NUM_PORTS-1:0][AXI_QOS_W-1:0]                 rd_req_qos;
+    logic [NUM_PORTS-1:0]                                rd_req_urgent;
+    logic [NUM_PORTS-1:0]                                wr_req_valid;
+    logic [NUM_PORTS-1:0][WR_PAYLOAD_W-1:0]              wr_req_payload;
+    logic [NUM_PORTS-1:0][AXI_QOS_W-1:0]                 wr_req_qos;
+    logic [NUM_PORTS-1:0]                                wr_req_urgent;
+    logic [INSERT_LANES-1:0]                             rd_lane_valid;
+    logic [INSERT_LANES-1:0][PORT_W-1:0]                 rd_lane_port;
+    logic [INSERT_LANES-1:0][RD_PAYLOAD_W-1:0]           rd_lane_payload;
+    logic [INSERT_LANES-1:0]                             wr_lane_valid;
+    logic [INSERT_LANES-1:0][PORT_W-1:0]                 wr_lane_port;
+    logic [INSERT_LANES-1:0][WR_PAYLOAD_W-1:0]           wr_lane_payload;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
+      assign rd_req_valid[p]   = port_rd_valid[p] && (port_rd_access[p].addr.pc == PC_W'(c));
+      assign rd_req_payload[p] = port_rd_access[p];
+      assign rd_req_qos[p]     = port_rd_access[p].qos;
+      assign rd_req_urgent[p]  = port_rd_access[p].urgent;
+      assign wr_req_valid[p]   = port_wr_valid[p] && (port_wr_access[p].addr.pc == PC_W'(c));
+      assign wr_req_payload[p] = port_wr_access[p];
+      assign wr_req_qos[p]     = port_wr_access[p].qos;
+      assign wr_req_urgent[p]  = port_wr_access[p].urgent;
+    end
+
+    sbm_port_arb #(
+        .PAYLOAD_W (RD_PAYLOAD_W),
+        .IS_WRITE  (1'b0)
+    ) u_rd_arb (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .cfg              (cfg),
+        .arb_hold         (pwr_arb_hold),
+        .req_valid        (rd_req_valid),
+        .req_payload      (rd_req_payload),
+        .req_qos          (rd_req_qos),
+        .req_urgent       (rd_req_urgent),
+        .arb_grant        (rd_arb_grant[c]),
+        .queue_credit     (pc_queue_credit[c]),
+        .arb_lane_valid   (rd_lane_valid),
+        .arb_lane_port    (rd_lane_port),
+        .arb_lane_payload (rd_lane_payload)
+    );
+
+    sbm_port_arb #(
+        .PAYLOAD_W (WR_PAYLOAD_W),
+        .IS_WRITE  (1'b1)
+    ) u_wr_arb (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .cfg              (cfg),
+        .arb_hold         (pwr_arb_hold),
+        .req_valid        (wr_req_valid),
+        .req_payload      (wr_req_payload),
+        .req_qos          (wr_req_qos),
+        .req_urgent       (wr_req_urgent),
+        .arb_grant        (wr_arb_grant[c]),
+        .queue_credit     (pc_queue_credit[c]),
+        .arb_lane_valid   (wr_lane_valid),
+        .arb_lane_port    (wr_lane_port),
+        .arb_lane_payload (wr_lane_payload)
+    );
+
+    // Lane payloads to queue inserts
+    for (genvar l = 0; l < INSERT_LANES; l++) begin : g_lane
+      rd_access_t rd_lane_access;
+      wr_access_t wr_lane_access;
+
+      assign rd_lane_access             = rd_access_t'(rd_lane_payload[l]);
+      assign wr_lane_access             = wr_access_t'(wr_lane_payload[l]);
+
+      assign rd_insert[c][l].valid = rd_lane_valid[l];
+      assign rd_insert[c][l].port  = rd_lane_port[l];
+      assign rd_insert[c][l].bank  = rd_lane_access.addr.bank;
+      assign rd_insert[c][l].row   = rd_lane_access.addr.row;
+      assign rd_insert[c][l].col   = rd_lane_access.addr.col;
+      assign rd_insert[c][l].slot  = rd_lane_access.slot;
+
+      assign wr_insert[c][l].valid = wr_lane_valid[l];
+      assign wr_insert[c][l].port  = wr_lane_port[l];
+      assign wr_insert[c][l].bank  = wr_lane_access.addr.bank;
+      assign wr_insert[c][l].row   = wr_lane_access.addr.row;
+      assign wr_insert[c][l].col   = wr_lane_access.addr.col;
+      assign wr_insert[c][l].strb  = wr_lane_access.strb;
+      assign wr_insert[c][l].data  = wr_lane_access.data;
+    end
+
+    sbm_pc #(
+        .PC_ID (c)
+    ) u_pc (
+        .clk                (clk),
+        .rst_n              (rst_sync_n),
+        .cfg                (cfg),
+        .rd_insert          (rd_insert[c]),
+        .wr_insert          (wr_insert[c]),
+        .pc_queue_credit    (pc_queue_credit[c]),
+        .pc_row_cmd         (pc_row_cmd[c]),
+        .pc_col_cmd         (pc_col_cmd[c]),
+        .pc_wrdata          (pc_wrdata[c]),
+        .pc_rd_issue        (pc_rd_issue[c]),
+        .pc_fwd_data        (pc_fwd_data[c]),
+        .rr_tag_credit      (rr_tag_credit[c]),
+        .rr_fwd_credit      (rr_fwd_credit[c]),
+        .pwr_pc_ctrl        (pwr_pc_ctrl),
+        .pc_pwr_status      (pc_pwr_status[c]),
+        .pc_refab_ready     (pc_refab_ready[c]),
+        .peer_refab_ready   (pc_refab_ready[NUM_PC-1-c]),
+        .pc_events          (pc_events[c])
+    );
+  end
+
+  // A port sees the grant of the arbiter of the pseudo-channel it addresses
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ready
+    assign port_rd_ready[p] = rd_arb_grant[port_rd_access[p].addr.pc][p];
+    assign port_wr_ready[p] = wr_arb_grant[port_wr_access[p].addr.pc][p];
+  end
+
+  // READ RETURN
+  sbm_read_return u_read_return (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .pc_rd_issue        (pc_rd_issue),
+      .pc_fwd_data        (pc_fwd_data),
+      .mux_rddata_valid   (mux_rddata_valid),
+      .mux_rddata         (mux_rddata),
+      .rr_tag_credit      (rr_tag_credit),
+      .rr_fwd_credit      (rr_fwd_credit),
+      .rr_fill_valid      (rr_fill_valid),
+      .rr_fill_slot       (rr_fill_slot),
+      .port_rr_read_valid (port_rr_read_valid),
+      .port_rr_read_pc    (port_rr_read_pc),
+      .port_rr_read_slot  (port_rr_read_slot),
+      .rr_port_read_data  (rr_port_read_data)
+  );
+
+  // DFI
+  sbm_dfi_mux u_dfi_mux (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .pc_row_cmd       (pc_row_cmd),
+      .pc_col_cmd       (pc_col_cmd),
+      .pc_wrdata        (pc_wrdata),
+      .pwr_row_cmd      (pwr_row_cmd),
+      .pwr_bus_own      (pwr_bus_own),
+      .dfi_row_cmd      (dfi_row_cmd),
+      .dfi_row_bank     (dfi_row_bank),
+      .dfi_row_addr     (dfi_row_addr),
+      .dfi_col_cmd      (dfi_col_cmd),
+      .dfi_col_bank     (dfi_col_bank),
+      .dfi_col_addr     (dfi_col_addr),
+      .dfi_col_ap       (dfi_col_ap),
+      .dfi_wrdata_en    (dfi_wrdata_en),
+      .dfi_wrdata       (dfi_wrdata),
+      .dfi_wrdata_mask  (dfi_wrdata_mask),
+      .dfi_rddata_valid (dfi_rddata_valid),
+      .dfi_rddata       (dfi_rddata),
+      .mux_rddata_valid (mux_rddata_valid),
+      .mux_rddata       (mux_rddata)
+  );
+
+endmodule
