@@ -1,0 +1,181 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
+cases through it, recomputed its budgets and reported faults with a failing case. A second pass
+(C1 to C5) checked ordering, batching and power corners against the fixed plan. Every finding below is
+fixed in the plan and in the interface specification, and each names the test or run that covers it.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Hits from four ports keep one page open, refresh keeps steering away, and the bank is never
+       closed for refresh. Also a refresh PRE and a column hit to the same bank can be picked in one
+       cycle.
+     - Debt bound broken, timing violation
+     - Refresh turns urgent one step before the limit and the bank is handled like a bypass-limited
+       one. A bank addressed by the row pick takes no column in that cycle.
+     - ``refresh_mid_run``
+   * - R2
+     - A burst starts on R with its PC1 beat while its PC0 beat waits for a return slot that only
+       younger bursts of other IDs hold.
+     - Hang
+     - A burst starts on R only when every beat holds a slot, or when it is the port's oldest burst
+       with beats outstanding.
+     - ``rr_partition_full``, ``narrow_long_bursts``
+   * - R3
+     - A read waits on a partial write while the write queue is below its low watermark, so each
+       write batch ends as soon as it starts.
+     - Hang
+     - The end of a write batch depends on its trigger. A RAW batch runs until no read waits on a
+       write, capped by the maximum batch.
+     - ``raw_partial_low_queue``, ``sr_drain``
+   * - R4
+     - Writes hold the queue at the high watermark and a read never gets its ACT, tRCD and column
+       between write batches.
+     - Starvation
+     - A read batch issues a minimum number of reads (register) before a write batch may start.
+     - ``write_saturated_sparse_reads``
+   * - R5
+     - The address map is rewritten while a write is queued, and a read of the same address decodes
+       elsewhere and misses it.
+     - Data corruption
+     - Timing and map registers lock when initialization starts (PSLVERR), and the ports open only
+       after it completes.
+     - ``reg_lock_after_init``
+   * - R6
+     - A read flagged to forward from a write slot reads it after the write has issued and the slot
+       was given to a new write.
+     - Data corruption
+     - A pending-forward count per slot. A slot is freed only when its data has gone to the DFI and
+       the count is zero.
+     - ``fwd_slot_reuse``, pipeline model
+   * - R7
+     - The free list offers two even write-buffer slots in one cycle, so two inserts hit one RAM bank.
+     - Data corruption
+     - Separate even and odd free lists, lane 0 even and lane 1 odd, and a second grant only with both
+       parities free.
+     - Write queue unit test, parity assertion
+   * - R8
+     - Auto-precharge is decided a cycle after the pick while a new hit to the same bank is picked in
+       that cycle.
+     - Timing violation
+     - Auto-precharge is decided in the pick cycle from registered page-match flags.
+     - ``run_end_new_hits``
+   * - R9
+     - Two 64-entry searches in series for the second column pick need about 35 gate levels.
+     - Misses 360 MHz
+     - Sixteen parallel (bank group, port) searches, then two picks among 16 candidates.
+     - Synthesis timing at the slow corner
+   * - R10
+     - The RAW lookup reads the write mask through the payload RAM in the insert cycle.
+     - Misses 360 MHz
+     - A full-mask bit is kept in the write CAM entry.
+     - Synthesis timing at the slow corner
+   * - R11
+     - Four streams from aligned bases share one bank per bank group, which gives about 47% bus use.
+     - Target missed
+     - XOR bank hash on by default, and the streaming workload is fixed before measurement.
+     - ``perf_stream``
+   * - R12
+     - All-bank refresh of PC0 blocks ports on their next PC0 beat while PC1 idles.
+     - Target missed
+     - In all-bank mode both pseudo-channels refresh in the same cycle.
+     - ``refresh_all_bank``
+   * - R13
+     - Reset in mid-traffic leaves DRAM banks open, and the init table then issues MRS to open banks.
+     - Timing violation
+     - Reset drives ``dfi_reset_n`` low, the DRAM model drops its state and init starts from power-up.
+     - ``reset_mid_traffic``
+   * - C1
+     - A younger read forwards from a full write while an older read of the same block and ID waits,
+       and the older read then returns a later write.
+     - Data order
+     - No forwarding while an older unissued read of the block is queued. The read waits for the
+       write instead.
+     - ``same_id_read_monotonic``
+   * - C2
+     - After a write batch the RAW or idle trigger starts the next one at once and reads never get a
+       turn.
+     - Starvation
+     - After a write batch the read direction stays until the minimum reads have issued or every
+       queued read waits on a write, whatever the trigger.
+     - ``batch_read_turn``
+   * - C3
+     - In adaptive mode a read conflicts with an open page that only the write queue hits, and no
+       PRE is allowed until the write batch.
+     - Starvation
+     - A PRE is allowed once no issuable hit of the current direction remains, whatever the other
+       queue holds.
+     - ``adaptive_pre_other_hit``
+   * - C4
+     - At a long RL many forwarded reads wait behind DRAM reads and overrun the forward buffer.
+     - Data corruption
+     - A forward buffer of 16 blocks per pseudo-channel with a credit count that includes forwards in
+       flight. No forwarded read issues without a credit.
+     - ``fwd_credit_long_rl``
+   * - C5
+     - A self-refresh request under steady traffic never finds the queues empty and never enters.
+     - Hang
+     - Grants stop at once, the queues drain, pages close and SRE follows. Grants resume after SRX
+       and tXS.
+     - ``sr_under_traffic``
+
+Test plan
+---------
+
+Top-level tests run in the C++ harness with the DRAM model and the reference model on fixed seeds.
+Every test checks data and response order, every DRAM rule and the refresh debt.
+
+- ``smoke_rw``: single reads and writes on each port after the default init.
+- ``axi_bursts``: INCR, WRAP and FIXED bursts of every size and length, narrow beats and strobes.
+- ``axi_errors``: DECERR above 1 GiB, SLVERR for size and WRAP length, exclusive access gives OKAY.
+- ``backpressure``: random ready and valid gaps on every channel, full queues at each port.
+- ``raw_forward``: reads after full and partial writes to one block, before and after B.
+- ``waw_cross_port``: writes to one block from several ports, with and without B ordering.
+- ``same_id_read_monotonic``: same-ID reads of one block around forwarded and waiting reads.
+- ``fwd_slot_reuse``: forwards from writes that issue in the same and next cycles under heavy write
+  inserts.
+- ``fwd_credit_long_rl``: reads forwarded back to back with RL 63.
+- ``rr_partition_full``: one port's return partition filled, then a burst across both
+  pseudo-channels.
+- ``narrow_long_bursts``: narrow INCR bursts of more than 128 beats.
+- ``raw_partial_low_queue``: a partial write, then a read of its block, with the write queue below
+  the low watermark.
+- ``write_saturated_sparse_reads``: writes at the high watermark with sparse reads, latency checked.
+- ``batch_read_turn``: RAW and idle triggers right after a write batch, minimum read batch checked.
+- ``switch_split_page``: a same-page read and write split across the queues at a direction switch.
+- ``wq_full_read_hits``: a full write queue under a stream of read page hits.
+- ``bypass_oldest_other_bank``: bypass counts saturating while the oldest entry sits in another bank.
+- ``bypass_limit``: target 4, with limits 1, 4, 8 and 15.
+- ``adaptive_pre_other_hit``: a read conflict on a page held open only by write-queue hits.
+- ``run_end_new_hits``: runs that end while new same-page requests arrive.
+- ``policy_modes``: closed mode sets every auto-precharge, open mode none, adaptive in between.
+- ``refresh_mid_run``: a refresh landing mid-run on a bank with continuous hits, which clears its
+  hits.
+- ``refresh_all_bank``: all-bank mode, both pseudo-channels refresh together, bus use measured.
+- ``refresh_pullin``: idle periods pull refresh in up to the limit.
+- ``pd_pages_open``: power-down requested with pages open in open mode.
+- ``pd_exit_traffic``: accesses and refresh that wake the channel from power-down.
+- ``sr_drain``: self-refresh with reads waiting on partial writes.
+- ``sr_under_traffic``: self-refresh requested under full traffic, entry within 3,000 cycles, exit
+  and resume.
+- ``init_custom_table``: a programmed init table, auto start and register start.
+- ``reg_access``: reset values, read-only and unmapped addresses, value rules with PSLVERR.
+- ``reg_lock_after_init``: timing, map and init writes after init start give PSLVERR and keep values.
+- ``counters``: every counter against events counted by the harness, clear and freeze.
+- ``reset_mid_traffic``: reset in mid-traffic, then an APB access and AXI requests in the first cycle
+  after reset.
+- ``latency_worst``: one bank, conflicting rows and write batches, latency against the bound.
+- ``random_mix``: random reads and writes on all ports, several seeds.
+- ``perf_stream``, ``perf_locality``, ``perf_random``: targets 1 to 3.

@@ -1,0 +1,1122 @@
+Sanibel-HBMC interface specification
+====================================
+
+Sanibel-HBMC (``sbm_top``) controls one HBM-class channel of two pseudo-channels (PC0 and PC1).
+Each pseudo-channel has 32 data bits and 16 banks in four bank groups. Four AXI4 slave ports with
+256-bit data feed a read queue and a write queue of 64 entries per pseudo-channel. A scheduler per
+pseudo-channel issues up to one row command and two column commands per controller cycle on a
+four-phase DFI-style interface, and an adaptive page policy keeps a page open only while the queues
+hold more requests for it. Configuration and counters sit behind an APB4 slave.
+
+This document specifies what is seen at the ports and registers of ``sbm_top``. The reference model,
+the PHY/DRAM model and the top-level tests are written from it alone. Where the RTL and this document
+disagree, this document decides which one is fixed.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 360 MHz (2.78 ns). We call one period of ``clk`` a cycle. The
+DRAM command clock CK runs at four times that rate (1.44 GHz, 0.694 ns), and the data pins move four
+beats per CK (5.76 Gb/s). Phase k (0 to 3) of cycle t is CK 4t+k. Every DRAM timing value and timing
+register is in CK.
+
+There is one reset, ``rst_n``, active low. It is asserted asynchronously and released through a
+two-flop synchronizer, so the logic leaves reset at the second rising edge of ``clk`` at which
+``rst_n`` is sampled high. We call the cycle that starts at that edge the first cycle after reset.
+The whole block is one clock domain, so a reset always resets all of it.
+
+While the block is in reset:
+
+- ``axi_awready``, ``axi_wready``, ``axi_arready``, ``axi_bvalid`` and ``axi_rvalid`` are low on
+  every port, and no AXI transfer is accepted.
+- ``apb_pready`` is low.
+- ``dfi_reset_n``, ``dfi_cke`` and ``dfi_init_start`` are low, every ``dfi_row_cmd`` is ROW_NOP,
+  every ``dfi_col_cmd`` is COL_NOP and every ``dfi_wrdata_en`` is low.
+- ``dfi_rddata_valid`` and ``dfi_rddata`` are ignored.
+
+Reset discards all queued and in-flight work. An AXI transaction accepted before reset gets no
+response, so the testbench resets its masters together with the block. Because ``dfi_reset_n`` goes
+low, the DRAM loses its state: every bank, the mode registers, any command in progress and the stored
+data. The PHY model drops read data of commands issued before ``dfi_reset_n`` fell, and the DRAM
+model clears its store, so a byte never written since the last reset reads as zero.
+
+After reset:
+
+- APB is ready in the first cycle after reset. An APB transfer may have its setup phase in that cycle
+  and completes in its access phase with no wait state.
+- The AXI ports accept nothing until initialization completes (STATUS.INIT_DONE). A master may
+  assert AWVALID, WVALID or ARVALID in the first cycle after reset and hold it, and the transfer is
+  accepted once the ports open.
+- ``dfi_reset_n`` stays low until initialization is started, by a write of CTRL.INIT_START or by
+  ``init_auto_start`` being high in any cycle after reset. The init sequence is described under
+  Initialization.
+
+Top ports
+---------
+
+Signals of the four AXI ports are packed arrays indexed by port (``axi_arvalid[p]``). DFI command
+signals are indexed by phase, DFI data signals by pseudo-channel and phase. Directions are seen from
+``sbm_top``.
+
+=============================================  ===========  ======  ======================================================================
+Port                                           Width        Dir     Meaning
+=============================================  ===========  ======  ======================================================================
+``clk``                                        1            in      Controller clock, 360 MHz
+``rst_n``                                      1            in      Asynchronous reset, active low
+``init_auto_start``                            1            in      High after reset starts initialization without a register write
+``axi_aw{valid,ready}``                        4 x 1        in/out  Write address handshake
+``axi_awid``                                   4 x 6        in      Write ID
+``axi_awaddr``                                 4 x 32       in      Byte address of the first beat
+``axi_awlen``                                  4 x 8        in      Beats minus one
+``axi_awsize``                                 4 x 3        in      Bytes per beat, log2 (0 to 5 supported)
+``axi_awburst``                                4 x 2        in      FIXED 0, INCR 1, WRAP 2
+``axi_awlock``                                 4 x 1        in      Exclusive access, treated as normal
+``axi_awqos``                                  4 x 4        in      Quality of service, compared with PORT_QOS.QOS_HIGH
+``axi_w{valid,ready}``                         4 x 1        in/out  Write data handshake
+``axi_wdata``                                  4 x 256      in      Write data, byte lane j is bits 8j+7 to 8j
+``axi_wstrb``                                  4 x 32       in      Byte strobes, 1 = byte is written
+``axi_wlast``                                  4 x 1        in      Last beat, not checked (the beat count comes from AWLEN)
+``axi_b{valid,ready}``                         4 x 1        out/in  Write response handshake
+``axi_bid``                                    4 x 6        out     Write response ID
+``axi_bresp``                                  4 x 2        out     OKAY, SLVERR or DECERR
+``axi_ar{valid,ready}``                        4 x 1        in/out  Read address handshake
+``axi_arid``                                   4 x 6        in      As on AW
+``axi_araddr``                                 4 x 32       in      As on AW
+``axi_arlen``                                  4 x 8        in      As on AW
+``axi_arsize``                                 4 x 3        in      As on AW
+``axi_arburst``                                4 x 2        in      As on AW
+``axi_arlock``                                 4 x 1        in      As on AW
+``axi_arqos``                                  4 x 4        in      As on AW
+``axi_r{valid,ready}``                         4 x 1        out/in  Read data handshake
+``axi_rid``                                    4 x 6        out     Read ID
+``axi_rdata``                                  4 x 256      out     The whole 32-byte block of the beat, byte lane j is block byte j
+``axi_rresp``                                  4 x 2        out     OKAY, SLVERR or DECERR
+``axi_rlast``                                  4 x 1        out     Last beat of the burst
+``port_urgent``                                4            in      Port p is urgent while bit p is high
+``apb_psel``, ``apb_penable``, ``apb_pwrite``  1 each       in      APB4 control
+``apb_paddr``                                  12           in      Byte address of a 32-bit register, bits 1 to 0 ignored
+``apb_pwdata``                                 32           in      Write data
+``apb_pstrb``                                  4            in      Ignored, every write writes the whole register
+``apb_pready``                                 1            out     High in every access phase out of reset
+``apb_prdata``                                 32           out     Read data, valid in the access phase
+``apb_pslverr``                                1            out     Error response, valid in the access phase
+``dfi_reset_n``                                1            out     DRAM reset, active low
+``dfi_cke``                                    1            out     Clock enable of the channel, one level per cycle
+``dfi_init_start``                             1            out     Asks the PHY to initialize
+``dfi_init_complete``                          1            in      PHY initialized
+``dfi_row_cmd``                                4 x 4        out     Row command per phase (row_cmd_e)
+``dfi_row_bank``                               4 x 4        out     Bank {bank group, bank} of a row command, mode register number for MRS
+``dfi_row_addr``                               4 x 15       out     Row for ACT, opcode for MRS
+``dfi_col_cmd``                                4 x 2        out     Column command per phase (col_cmd_e)
+``dfi_col_bank``                               4 x 4        out     Bank {bank group, bank} of a column command
+``dfi_col_addr``                               4 x 5        out     Column, in units of 32 bytes
+``dfi_col_ap``                                 4            out     Auto-precharge with the column command
+``dfi_wrdata_en``                              2 x 4        out     Write data valid per pseudo-channel and phase
+``dfi_wrdata``                                 2 x 4 x 128  out     Write data per pseudo-channel and phase
+``dfi_wrdata_mask``                            2 x 4 x 16   out     Write byte mask, 1 = byte is not written
+``dfi_rddata_valid``                           2 x 4        in      Read data valid per pseudo-channel and phase
+``dfi_rddata``                                 2 x 4 x 128  in      Read data per pseudo-channel and phase
+=============================================  ===========  ======  ======================================================================
+
+DFI-style interface
+-------------------
+
+Every DFI output is registered, and one cycle of the interface carries four phases. A command on
+``dfi_row_cmd[k]`` or ``dfi_col_cmd[k]`` in cycle t is issued at CK 4t+k. Data on
+``dfi_wrdata[c][k]`` or ``dfi_rddata[c][k]`` in cycle t belongs to CK 4t+k of pseudo-channel c. A
+field of a slot that carries NOP has no meaning.
+
+Phases
+~~~~~~
+
+The two pseudo-channels share the channel's row and column command buses, so each has fixed phases.
+
+=====  ===========  ==============  ============================
+Phase  Row command  Column command  Power command
+=====  ===========  ==============  ============================
+0      PC0          PC0, slot 0     PDE, PDX, SRE, SRX (channel)
+1      always NOP   PC1, slot 0
+2      PC1          PC0, slot 1
+3      always NOP   PC1, slot 1
+=====  ===========  ==============  ============================
+
+The pseudo-channel of a command is therefore known from its phase: a row command at phase 0 is for
+PC0 and at phase 2 for PC1, and a column command at phase k is for PC (k mod 2). ROW_PDE, ROW_PDX,
+ROW_SRE and ROW_SRX act on the whole channel and are only placed at phase 0, with every other slot of
+that cycle NOP.
+
+Command encodings
+~~~~~~~~~~~~~~~~~
+
+.. table:: Row commands (``row_cmd_e``)
+
+   =========  =====  ===============================  =======================================================
+   Name       Value  Fields used                      Effect
+   =========  =====  ===============================  =======================================================
+   ROW_NOP    0                                       None
+   ROW_ACT    1      bank, row                        Opens the row in the bank
+   ROW_PRE    2      bank                             Closes the bank
+   ROW_PREA   3                                       Closes every open bank of the pseudo-channel
+   ROW_REFPB  4      bank                             Per-bank refresh of an idle bank
+   ROW_REFAB  5                                       All-bank refresh of the pseudo-channel, every bank idle
+   ROW_MRS    6      bank = MR number, addr = opcode  Mode register set, every bank idle
+   ROW_PDE    7                                       Power-down entry (channel)
+   ROW_PDX    8                                       Power-down exit (channel)
+   ROW_SRE    9                                       Self-refresh entry (channel)
+   ROW_SRX    10                                      Self-refresh exit (channel)
+   =========  =====  ===============================  =======================================================
+
+Values 11 to 15 are never driven.
+
+.. table:: Column commands (``col_cmd_e``)
+
+   =======  =====  =============  =========================================================
+   Name     Value  Fields used    Effect
+   =======  =====  =============  =========================================================
+   COL_NOP  0                     None
+   COL_RD   1      bank, col, ap  Reads 32 bytes (BL8) from the open row
+   COL_WR   2      bank, col, ap  Writes 32 bytes (BL8) to the open row under the byte mask
+   =======  =====  =============  =========================================================
+
+Value 3 is never driven. With ``dfi_col_ap`` set the bank precharges on its own once the command
+allows it (see Auto-precharge below).
+
+Write data
+~~~~~~~~~~
+
+A COL_WR of pseudo-channel c at CK n has its data at CK n+WL and n+WL+1 on ``dfi_wrdata[c]``, with
+``dfi_wrdata_en[c]`` high in both phases. Block bytes 0 to 15 go at CK n+WL and bytes 16 to 31 at
+CK n+WL+1. Within a phase, block byte 16h+i is bits 8i+7 to 8i of the data and bit i of
+``dfi_wrdata_mask``. A mask bit of 1 means the byte is not written. The phases need not fall in one
+cycle. ``dfi_wrdata_en`` is low in every phase that carries no write data, and the data and mask of
+such a phase have no meaning.
+
+A write whose AXI strobes are all zero is still issued, with every mask bit set.
+
+Read data
+~~~~~~~~~
+
+A COL_RD of pseudo-channel c at CK n returns its 32 bytes on ``dfi_rddata[c]`` at CK n+RL+D and
+n+RL+D+1 with ``dfi_rddata_valid[c]`` high in both phases, bytes 0 to 15 first, in the same byte
+placement as write data. D is a delay of the PHY model, at least 0, fixed from one reset to the next.
+The controller matches read data to reads by order only, never by time: on each pseudo-channel the
+2k-th and (2k+1)-th valid phases after reset are the two halves of the k-th COL_RD after reset. The
+PHY model keeps read data in command order and never raises ``dfi_rddata_valid`` for a phase that
+belongs to no read. The controller takes read data in every phase and never stalls it. At most 64
+reads are outstanding per pseudo-channel.
+
+Initialization handshake
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once initialization is started, ``dfi_reset_n`` and ``dfi_init_start`` go high in the same cycle.
+``dfi_init_start`` stays high until the cycle after ``dfi_init_complete`` is first seen high. The PHY
+model raises ``dfi_init_complete`` any number of cycles after ``dfi_init_start`` and holds it high
+until the next reset. The controller then raises ``dfi_cke``, waits at least tXS, and runs the init
+table (see Initialization). No command other than NOP is issued before ``dfi_cke`` rises.
+
+Clock enable and power commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dfi_cke`` is one level per cycle for the whole channel. It falls in the cycle that carries ROW_PDE
+or ROW_SRE and rises in the cycle that carries ROW_PDX or ROW_SRX (and once after the init handshake).
+While ``dfi_cke`` is low every slot of every phase is NOP and ``dfi_wrdata_en`` is low.
+
+Power-down and self-refresh are entered only with every bank of both pseudo-channels idle (precharged
+with tRP met, no refresh in progress) and no write data or read data outstanding. A power-down
+requested with pages open first closes them. The DRAM model flags:
+
+- PDE or SRE with a bank open or precharging, a refresh in progress or data outstanding,
+- PDX less than tCKE after PDE, SRX less than tCKE after SRE,
+- any command less than tXP after PDX, and any command less than tXS after SRX,
+- PDX without a preceding PDE, SRX without a preceding SRE, or any command other than the matching
+  exit while ``dfi_cke`` is low.
+
+The DRAM performs its own refresh while in self-refresh and none in power-down.
+
+DRAM rules
+~~~~~~~~~~
+
+The controller obeys the rules below and the DRAM model checks every one of them, per
+pseudo-channel, with the timing registers as programmed. The two pseudo-channels are independent
+except for the channel-wide power commands and ``dfi_cke``. Bank b is {bank group, bank}, and two
+banks are in the same bank group when their upper two bits are equal. A suffix _S applies between
+different bank groups and _L within one bank group.
+
+A bank is in one of four states:
+
+===========  ====================================================================================
+State        Meaning
+===========  ====================================================================================
+Idle         Precharged. ACT, REFPB, and (with every bank idle) REFAB, MRS, PDE and SRE are legal
+Active(row)  Row open. RD, WR (to that row) and PRE are legal once their timing is met
+Precharging  After PRE, PREA or an auto-precharge, until tRP has passed, then Idle
+Refreshing   After REFPB (tRFCpb) or REFAB (tRFCab), then Idle
+===========  ====================================================================================
+
+A column command to a bank that is not Active, an ACT to a bank that is not Idle, a PRE to a bank that
+is not Active, a REFPB to a bank that is not Idle, and a REFAB or MRS with any bank not Idle are
+errors. PREA closes every Active bank and leaves Idle banks alone, and each bank it closes must meet
+the PRE rules below.
+
+Auto-precharge
+   A column with ap set closes its bank at an internal precharge point P. For RD at CK n,
+   P = max(n + tRTP, a + tRAS). For WR at CK n, P = max(n + WL + 2 + tWR, a + tRAS). Here a is the CK of
+   the ACT that opened the row. The bank is Precharging from the column on, and Idle at P + tRP. No
+   command may address the bank between the column and P + tRP.
+
+Timing parameters, each the minimum distance in CK from the first command to the second:
+
+=========  ===============================================================  ================================
+Parameter  First command, second command                                    Scope
+=========  ===============================================================  ================================
+tRCD       ACT, then RD or WR                                               same bank
+tRP        PRE, PREA or auto-precharge point P, then ACT, REFPB or REFAB    same bank (REFAB: every bank)
+tRAS       ACT, then PRE (also the point P of an auto-precharge, and PREA)  same bank
+tRC        ACT, then ACT                                                    same bank
+tRRD_S     ACT or REFPB, then ACT or REFPB                                  different bank groups
+tRRD_L     ACT or REFPB, then ACT or REFPB                                  different banks, same bank group
+tFAW       first of any four ACT or REFPB, then a fifth                     pseudo-channel
+tCCD_S     RD or WR, then RD or WR                                          different bank groups
+tCCD_L     RD or WR, then RD or WR                                          same bank group
+tWTR_S     end of write data (WR CK + WL + 2), then RD                      different bank groups
+tWTR_L     end of write data (WR CK + WL + 2), then RD                      same bank group
+tRTP       RD, then PRE or PREA                                             same bank
+tWR        end of write data (WR CK + WL + 2), then PRE or PREA             same bank
+tRTW       RD, then WR                                                      pseudo-channel, any banks
+RL         RD, then its first read data phase (at the earliest)             command
+WL         WR, then its first write data phase (exactly)                    command
+tREFI      refresh schedule (see Refresh)                                   pseudo-channel
+tRFCab     REFAB, then any command                                          pseudo-channel
+tRFCpb     REFPB, then ACT or REFPB                                         same bank
+tXP        PDX, then any command                                            channel
+tXS        SRX (or ``dfi_cke`` rising at init), then any command            channel
+tCKE       PDE, then PDX, and SRE, then SRX                                 channel
+tMRD       MRS, then any command                                            pseudo-channel
+=========  ===============================================================  ================================
+
+REFPB counts as an activate for tRRD_S, tRRD_L and tFAW. tCCD applies between reads, between writes
+and between a read and a write in either order, in addition to tRTW and tWTR. A write's data phases
+and a read's data phases of one pseudo-channel never overlap when tRTW and tWTR are programmed
+consistently with RL and WL (the default set is). The DRAM model also flags a column whose data
+phases overlap those of another column of the same pseudo-channel.
+
+The DRAM model checks refresh debt as described under Refresh and flags a command of any kind while
+``dfi_reset_n`` is low, before ``dfi_cke`` first rises, or at a phase not assigned to its command
+type.
+
+Default timing set
+------------------
+
+Every timing parameter is a register (TIMING[i], see Registers) and resets to the default set below,
+chosen for a 1.44 GHz HBM-class device. The PHY/DRAM model of the testbench checks with the same set,
+read from the same table (``TIMING_DEFAULT`` in the package), or with the values a test programs.
+
+==  =========  ====  ======  ==================  ==================================================
+i   Parameter  CK    ns      Supported           Note
+==  =========  ====  ======  ==================  ==================================================
+0   tRCD       20    13.89   1 to 255
+1   tRP        20    13.89   1 to 255
+2   tRAS       48    33.33   1 to 255
+3   tRC        68    47.22   1 to 255
+4   tRRD_S     4     2.78    1 to 255
+5   tRRD_L     6     4.17    1 to 255
+6   tFAW       24    16.67   1 to 255
+7   tCCD_S     2     1.39    2 to 255            A burst takes two CK
+8   tCCD_L     4     2.78    tCCD_S to 255
+9   tWTR_S     4     2.78    0 to 255            From the end of write data
+10  tWTR_L     12    8.33    0 to 255            From the end of write data
+11  tRTP       8     5.56    1 to 255
+12  tWR        24    16.67   0 to 255            From the end of write data
+13  RL         24    16.67   2 to 63
+14  WL         8     5.56    2 to 31
+15  tRTW       20    13.89   RL + 2 - WL to 255  Read data and write data must not meet on the pins
+16  tREFI      5616  3900    1024 to 65535       Per-bank interval is tREFI/16 = 351 CK
+17  tRFCab     504   350.0   1 to tREFI/2
+18  tRFCpb     230   159.72  1 to 1023
+19  tXP        12    8.33    1 to 255
+20  tXS        520   361.11  1 to 1023
+21  tCKE       8     5.56    1 to 255
+22  tMRD       12    8.33    1 to 255
+==  =========  ====  ======  ==================  ==================================================
+
+A timing register holds 8 bits, except tREFI (16 bits) and tRFCab, tRFCpb and tXS (10 bits).
+Higher bits of a write are dropped. A value outside the supported range is stored without error, but
+the controller is only specified, and only tested, inside it. tREFI/16 is tREFI shifted right by
+four. The timing registers can only be written before initialization starts, so the set never
+changes while the DRAM is in use.
+
+Address map
+-----------
+
+The DRAM address of a 32-byte block comes from the block address a = byte address bits [29:5]
+(25 bits, a[0] is byte address bit 5). Byte address bits [4:0] select a byte within the block. Each of
+the 25 DRAM address fields takes one bit of a, chosen by a 5-bit select (0 to 24) in the MAP_SEL
+registers:
+
+- pc (1 bit),
+- bank group bg[1:0],
+- bank ba[1:0],
+- column col[4:0] (32 columns of 32 bytes, a 1 KB page),
+- row row[14:0] (32K rows).
+
+With MAP_CTRL.HASH_EN set, the bank address is then folded with the row. For bank bit i (0 ba[0],
+1 ba[1], 2 bg[0], 3 bg[1])::
+
+    bit_i = selected bit XOR parity(row AND MAP_HASH[i])
+
+The row, column and pc are not hashed. The bank number on the DFI is {bg[1:0], ba[1:0]} after the
+hash. The map should be a permutation of the 25 bits, so that every block has its own DRAM location.
+A map that selects one bit twice is accepted, and blocks then alias exactly as the map says. The DRAM
+model stores by (pc, bank, row, column), so the reference model applies the same map to predict
+aliasing, and tests use permutations unless they test aliasing.
+
+The default map (``ADDR_MAP_DEFAULT``) puts consecutive blocks on alternating pseudo-channels and
+bank groups, the column above them, and the bank and row above the column:
+
+=========  ==================  =================  ============================
+Field      Block address bits  Byte address bits  Hash mask (MAP_HASH)
+=========  ==================  =================  ============================
+pc         a[0]                [5]
+bg[1:0]    a[2:1]              [7:6]              bg[1]: 0x0888, bg[0]: 0x4444
+col[4:0]   a[7:3]              [12:8]
+ba[1:0]    a[9:8]              [14:13]            ba[1]: 0x2222, ba[0]: 0x1111
+row[14:0]  a[24:10]            [29:15]
+=========  ==================  =================  ============================
+
+HASH_EN resets to 1. So a 256-byte aligned burst covers both pseudo-channels and all four bank groups
+once, and streams from bases that differ only in row bits land on different banks.
+
+The channel holds 1 GiB. Any access with byte address bit 31 or 30 set is a decode error (DECERR, see
+AXI behaviour) and reaches no queue. The map registers can only be written before initialization
+starts, so every queued request was decoded with the map in force.
+
+AXI behaviour
+-------------
+
+The four ports are identical AXI4 slaves with 256-bit data and 6-bit IDs. The signals AxCACHE,
+AxPROT, AxREGION, AxUSER, WUSER, BUSER and RUSER are not present. Every ready and valid of the block
+can be low in any cycle, and every master signal can be held off for any number of cycles. No
+transfer is ever dropped.
+
+Bursts and beats
+~~~~~~~~~~~~~~~~
+
+Each burst of AxLEN+1 beats is split into beats, and each beat becomes exactly one 32-byte access to
+one block. Beat k of a burst with start address A and size S = 2^AxSIZE bytes has the address:
+
+- FIXED: A for every beat.
+- INCR: A for beat 0, then (A aligned down to S) + k x S.
+- WRAP: as INCR, but wrapping within the window of (AxLEN+1) x S bytes aligned to its own size.
+  The start address is aligned down to S first.
+
+Narrow beats (AxSIZE below 5) still access the whole block that holds the beat's address. A read
+returns all 32 bytes of that block on RDATA (byte lane j is block byte j), and the master picks its
+lanes. A write writes exactly the bytes whose WSTRB bit is set, whatever the size and address, so the
+mask on the DFI is the inverse of WSTRB. A master that follows AXI keeps WSTRB low outside the
+beat's lanes. An INCR burst must not cross a 4 KB boundary (an AXI rule that the block does not
+check). Should one do so, the beat address keeps counting and wraps at 1 GiB. FIXED bursts of any
+length are accepted.
+
+Each port accepts AW and AR bursts into its own buffers and splits them one beat per cycle per
+direction. WREADY is low until the AW of the burst that the next W beat belongs to has been accepted.
+W beats follow AW order and are counted against AWLEN. WLAST is not checked.
+
+Responses
+~~~~~~~~~
+
+- B: one response per burst, in AW order per port (whatever the IDs), sent once every beat of the
+  burst is in a write queue. A write is visible to reads from then on (see Ordering).
+- R: beats of one ID return in AR order. Bursts are not interleaved on R: once the first beat of a
+  burst is sent, the next beat sent on that port is its next beat, although RVALID may be low for some
+  cycles in between. Bursts of different IDs may return in any order. RLAST marks the last beat.
+- A burst may start on R only when every one of its beats holds a return-buffer slot, or when it is the
+  port's oldest burst with beats outstanding. This keeps a started burst from waiting on a slot that a
+  younger burst of another ID holds. It has no effect on data and only bounds the order of bursts of
+  different IDs.
+
+Each port holds 64 return-buffer slots per pseudo-channel. A read beat takes a slot when it is split
+and frees it when it has left on R, so a port has at most 64 read beats in flight per pseudo-channel
+and backpressures AR beyond that.
+
+Errors
+~~~~~~
+
+===================================  ==============================================
+Case                                 Response
+===================================  ==============================================
+AxSIZE above 5 (more than 32 bytes)  SLVERR for the whole burst
+WRAP with AxLEN not 1, 3, 7 or 15    SLVERR for the whole burst
+AxADDR bit 31 or 30 set              DECERR for the whole burst
+AxBURST = 3 (reserved)               SLVERR for the whole burst
+AxLOCK set (exclusive)               Treated as a normal access, OKAY, never EXOKAY
+===================================  ==============================================
+
+SLVERR takes precedence over DECERR. The check uses AxADDR, AxSIZE, AxLEN and AxBURST only. An
+error read burst returns AxLEN+1 beats with the error response, zero data and RLAST on the last, in
+its ID's order. An error write burst takes all AxLEN+1 W beats, writes nothing, and returns its B
+with the error response in AW order. Error beats reach no queue and issue no DRAM command.
+
+Quality of service and urgency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each pseudo-channel has a read arbiter and a write arbiter, each granting up to two port accesses per
+cycle into its queue. A port's access is urgent while ``port_urgent[p]`` is high (sampled when the
+beat is split) and high class when AxQOS is at least PORT_QOS.QOS_HIGH. Arbitration is strict by
+class: urgent first, then high class, then the rest. Within a class ports share grants by weighted
+round robin with PORT_WEIGHT. Arbitration decides only the order in which beats of different ports
+enter a queue, and the exact grant sequence is not part of the interface. Urgency and QoS have no
+effect on the schedule of DRAM commands.
+
+Ordering and visibility
+-----------------------
+
+The unit of ordering is the 32-byte block. Two accesses meet only when they address the same block
+after the address map, and accesses to different blocks never affect each other's data. The rules
+below hold within one reset and concern beats with an OKAY response. Error beats write nothing and
+read nothing.
+
+For a write beat w we write AW(w), W(w) and B(w) for the cycles of its burst's AW handshake, its own
+W handshake and its burst's B handshake. For a read beat r we write AR(r) for the cycle of its burst's
+AR handshake and R(r) for the cycle of its own R handshake.
+
+Rules
+~~~~~
+
+**Write order.** All write beats to one block take effect in one total order, the block's write order.
+The controller fixes it and the testbench does not see it, but it obeys two constraints:
+
+- Two write beats of the same port are ordered as their W handshakes.
+- w1 comes before w2 whenever B(w1) < AW(w2), whatever the ports.
+
+Any other pair of writes (different ports, neither ordered by a B) may take either order.
+
+**Byte merge.** The value of a block after a prefix of its write order has, in each byte, the data of
+the last write in the prefix whose strobe for that byte is set. A byte that no write in the prefix
+sets keeps its value from before the first write, which is zero after reset.
+
+**Read value.** Every read beat r returns the value of its block after some prefix P(r) of the block's
+write order, with:
+
+- P(r) contains every write w with B(w) < AR(r). A read whose AR handshake is after the B of a write
+  sees that write or a later one.
+- P(r) contains no write w with W(w) >= R(r). A read never sees a write whose data arrived after the
+  read's data was returned.
+- For two reads r1 and r2 of the block with the same port and the same ID, where r1 is earlier in
+  AR order (an earlier burst, or an earlier beat of the same FIXED burst), P(r1) is contained in
+  P(r2). The second read never returns an older state of the block than the first.
+
+These rules are complete. The reference model must accept every outcome they allow and nothing else.
+Reads of different IDs or different ports may observe different prefixes, including a later read
+returning an earlier prefix, but every read of a block observes a prefix of the same single write
+order. A model can keep, per block, the writes that are not yet ordered against each other and, for
+each read, the set of prefixes it allows, and narrow the possible orders as reads return.
+
+Meetings on one block
+~~~~~~~~~~~~~~~~~~~~~
+
+=========================================  ===========================================================================
+Case                                       Outcome
+=========================================  ===========================================================================
+Read after write, AR after the write's B   The read sees the write or a later write
+Read after write, AR before the write's B  Free: the read may or may not see it
+Write after read, W after the read's R     The read does not see the write
+Write after read, W before the read's R    Free
+Write after write, same port               W handshake order, also across IDs and bursts
+Write after write, AW after the other's B  B order, also across ports
+Write after write, other cases             Free, but one order for every later read
+Accesses arriving in the same cycle        Free, within the rules above (two ports never order each other without a B)
+Two reads, same port and ID                The later read sees at least what the earlier saw
+Two reads, other cases                     Free, each a prefix of the single write order
+Partial write then read                    As any write: merged by byte, read sees a prefix
+=========================================  ===========================================================================
+
+How the rules are met
+~~~~~~~~~~~~~~~~~~~~~
+
+These points explain the outcomes above and tell the PHY/DRAM model what to expect. They add no
+freedom and remove none.
+
+- A write's B is sent only after every beat of its burst is in a write queue, and a read looks up
+  the write queue of its pseudo-channel when it enters the read queue. Write beats of one block take
+  effect in write-queue order, which is issue order on the DFI.
+- If the youngest unissued write to the block writes all 32 bytes, the read is forwarded: it returns
+  that write's data from the write buffer and issues no DRAM command. The DRAM model therefore sees
+  fewer COL_RD commands than there are read beats.
+- If the youngest unissued write to the block is partial, the read waits until that write has been
+  issued and then reads the DRAM, so the DRAM merges the bytes.
+- A read is not forwarded while an older read of the same block waits unissued in the read queue. It
+  waits for the youngest matching write to issue instead. Reads of one block and one port then issue
+  in queue order, so two reads of one ID never observe writes going backwards.
+- A forwarded read reserves space in a forward buffer of 16 blocks per pseudo-channel until its turn
+  in the return stream. The scheduler counts these credits, including forwards in flight, and issues
+  no forwarded read without one, at any programmed RL.
+- A write-buffer slot is reused only after its data has gone to the DFI and every read forwarded from
+  it has taken its data.
+
+Page policy
+-----------
+
+The page policy follows the mechanism of "Adaptive DRAM Page Policy to Optimize for Temporal Access
+Locality" (section Description). A page is kept open after a column only while the queues hold
+another request for it, and it is closed conventionally otherwise. Its effect at the ports is the
+``dfi_col_ap`` bit, the PRE commands and the counters. The rules below use the queue contents, which
+the testbench cannot see, so they are checked at the top level through the targets, the counters and
+the bound checkers. Forwarded reads issue no DRAM command and take no part in the page policy.
+
+Hits and page match
+~~~~~~~~~~~~~~~~~~~
+
+Every queued request of a pseudo-channel, read or write, has a hit bit that is set while its bank is
+open to its row. The bit is learned when the request enters its queue and is kept current by
+broadcasts to both queues of the pseudo-channel:
+
+- ACT(b, row) sets the hit bit of every request to (b, row) and clears it for every other row of b.
+- PRE(b), a column with auto-precharge to b, and REFPB(b) clear every hit bit of bank b.
+- PREA and REFAB clear every hit bit of the pseudo-channel.
+
+Bank b has a page match when more than one queued request, counting both queues, holds a hit on b.
+
+Auto-precharge
+~~~~~~~~~~~~~~
+
+The auto-precharge bit of a column is decided when the column is chosen, from the page-match flags
+of that cycle, so the bank state knows at once whether the bank is closing. POLICY.MODE selects:
+
+============  ==================================================================================
+Mode          Auto-precharge of a column to bank b
+============  ==================================================================================
+closed (0)    Always set.
+adaptive (1)  Clear when b has a page match and is neither bypass-limited nor refresh-urgent, and
+              the column is not a direction-switch close. Otherwise set.
+open (2)      Never set. Pages close only by PRE.
+============  ==================================================================================
+
+In adaptive mode a page therefore stays open until its last queued hit has issued or until the bank
+becomes bypass-limited, whichever comes first.
+
+Precharge
+~~~~~~~~~
+
+A PRE to an open bank b is chosen in open and adaptive mode when one of these holds:
+
+- A queued request of the current batch direction wants another row of b, and no issuable hit of that
+  direction to b remains. Hits that the other queue holds do not keep the page open then.
+- Bank b is bypass-limited or refresh-urgent and its oldest request wants another row.
+- Refresh wants bank b (see Refresh), or every bank must close for power-down or self-refresh, in
+  which case PREA is used when its timing allows.
+
+Direction switch
+~~~~~~~~~~~~~~~~
+
+In adaptive mode the column commands chosen in the last cycle of a batch (at most two) carry
+auto-precharge unless the queue of the incoming direction holds a hit on their page. Fewer stale pages
+are then left for the other direction, as the reference document describes for the last two
+transactions (section Description). A read and a write to one page split across the two queues at a
+switch are served as hits, without closing and reopening the page.
+
+Bypass limit
+~~~~~~~~~~~~
+
+A column that issues as a hit to bank b bypasses every older request in the same queue that waits
+for another row of b. Each request counts its own bypasses. When any request of bank b has been
+bypassed POLICY.BYPASS_LIMIT times (default 8), bank b becomes bypass-limited:
+
+- no hit to b younger than that request may issue,
+- the next column to b carries auto-precharge (in open mode a PRE closes b instead),
+- the requests of bank b in that queue are served oldest first,
+
+until that request leaves the queue. No request is therefore bypassed more than BYPASS_LIMIT times.
+We keep the count per request rather than one counter per queue because a shared counter reset when
+the oldest request leaves cannot bound the count of the next-oldest request. This is the starvation
+guard of the reference document (section "Prevention of starvation"). Each bypassing column and each
+bank that becomes bypass-limited is counted (CNT_BYPASS, CNT_DISABLE).
+
+A bank whose refresh is urgent is treated the same way as a bypass-limited bank, so a run of hits
+cannot hold a page open past the refresh limit. Refresh of a bank clears the hits of that bank.
+
+A read or write beat enters its queue at least 2 and at most 8 cycles after its AR handshake (for a
+read) or W handshake (for a write) when no older beat of its port waits, its queue has a free entry
+and its arbiter is not held. A top-level test uses this to tell older from younger requests at the
+ports.
+
+Scheduling
+----------
+
+Each pseudo-channel has its own scheduler. Per cycle it chooses at most one row command (ACT, PRE,
+PREA, REFPB or REFAB) and at most two column commands, each placed at the first phase of its slot that
+meets every timing rule. The two columns of one cycle go to different bank groups, and two reads in
+one cycle (DRAM or forwarded) belong to different ports. Among the requests that can issue, the oldest
+goes first. A bank that the row command of a cycle addresses takes no column in that cycle.
+
+The row command is, in priority order, refresh work when due, an ACT for the oldest request whose
+bank is idle, or a PRE by the rules of the page policy. tRRD_S, tRRD_L and tFAW apply per
+pseudo-channel.
+
+Batching
+~~~~~~~~
+
+The DRAM columns of a pseudo-channel come in batches of one direction. Reads are the default. A
+forwarded read may issue in a batch of either direction. In what follows a read is eligible when it
+is queued, not yet issued and not waiting on a write (RAW wait). The number of reads issued since the
+current read batch began, forwarded reads included, is the read count.
+
+A write batch may start only when the read count has reached BATCH.MIN_READ_BATCH or no read is
+eligible. We call this the read guard. With the guard met, a write batch starts when one of these
+triggers holds, checked in this order:
+
+============  =========================================================  =============================
+Trigger       Starts when                                                Ends when
+============  =========================================================  =============================
+watermark     the write queue holds at least WATERMARK.WQ_HIGH entries   it holds WQ_LOW or fewer
+RAW           a queued read waits on a write                             no queued read waits on a
+                                                                         write
+idle          no read is eligible and a write is queued                  a read is eligible
+============  =========================================================  =============================
+
+Every write batch also ends when the write queue is empty, or when it has issued
+BATCH.MAX_WRITE_BATCH writes and a read is queued. After a write batch the read count restarts at
+zero, so the read direction stays until the minimum number of reads has issued or every queued read
+waits on a write, whatever trigger would start the next write batch. The maximum write batch thus
+guarantees reads a turn. The read guard also holds for the first read batch after reset.
+
+The turnaround between batches follows tRTW (read to write) and tWTR_S or tWTR_L (write to read)
+from the DRAM rules.
+
+Forward buffer
+~~~~~~~~~~~~~~
+
+Forwarded data waits in a forward buffer of 16 blocks per pseudo-channel until its turn in the
+return stream, behind reads issued earlier to the DRAM. The scheduler keeps a credit count for it,
+including forwards in flight, and issues no forwarded read without a credit. A read queue full of
+forwards therefore never overruns the buffer, at any programmed RL.
+
+Refresh
+-------
+
+Refresh is scheduled per pseudo-channel. REFRESH.ALL_BANK selects the mode.
+
+- Per-bank mode (default). The pseudo-channel owes one REFPB every I = tREFI/16 CK. REFPBs come
+  in rounds of 16, in which every bank is refreshed exactly once, in any order. The controller steers
+  to banks with no queued hits.
+- All-bank mode. The pseudo-channel owes one REFAB every tREFI CK. Both pseudo-channels refresh in
+  the same cycle (PC0 at phase 0 and PC1 at phase 2), so one pseudo-channel does not stall ports that
+  the other could serve.
+
+The refresh debt of a pseudo-channel is the number of intervals elapsed since the schedule started
+minus the number of refreshes issued since then. The schedule starts with zero debt at T0, which is:
+
+- after initialization, the CK of the last init command on the DFI plus the WAIT_CK of its table entry
+  and of every NOP entry up to the LAST entry,
+- after self-refresh, the CK of SRX plus tXS.
+
+The first interval ends at T0 + I (T0 + tREFI in all-bank mode). The controller starts its own count
+no later than T0 and less than one interval before it, so its debt is the model's debt or one more.
+
+Refresh is due while the debt is positive. The urgent level is POSTPONE_LIMIT - 1, but at least 1 (7
+by default). Below it a due refresh is postponed while the banks still owed in the round hold queued
+hits (in all-bank mode, while any request is queued in either pseudo-channel). At the urgent level
+the target bank (every bank in all-bank mode) is treated as bypass-limited, no new ACT goes to it,
+and PRE and the refresh follow as soon as tRTP, tWR and tRP allow. While both queues of the
+pseudo-channel are empty, refresh is pulled in ahead of time until the debt reaches
+-REFRESH.PULLIN_LIMIT. A refresh of a bank clears that bank's hits.
+
+The DRAM model checks, at every CK from T0 on, that the debt is at most POSTPONE_LIMIT and at least
+-PULLIN_LIMIT - 1, that each round refreshes every bank once, and in all-bank mode that the two
+pseudo-channels refresh in the same cycle. No refresh is issued and the debt is not counted between
+SRE and the restart after SRX. The refresh fields are meant to be written before INIT_START or
+while SR_ACTIVE is set. A write at any other time is accepted, but its effect on the schedule is not
+specified and no test does it.
+
+Initialization
+--------------
+
+The init table has 16 entries of two words (INIT registers). Each entry names a command (ROW_NOP,
+ROW_PREA, ROW_REFAB or ROW_MRS), the pseudo-channels it goes to (PC_MASK bit c for PCc), for MRS the
+mode register number and the opcode, a wait in CK, and a LAST flag. The default table, which is legal
+for the default timing set, is:
+
+=====  =========  ==========  ======  =====  =========  ====
+Entry  Command    PC_MASK     BANK    ADDR   WAIT_CK    LAST
+=====  =========  ==========  ======  =====  =========  ====
+0      NOP        3           0       0      16         0
+1      PREA       3           0       0      20         0
+2      MRS        3           0       0      12         0
+3      MRS        3           1       0      12         0
+4      MRS        3           2       0      12         0
+5      MRS        3           3       0      12         0
+6      REFAB      3           0       0      504        0
+7      REFAB      3           0       0      504        1
+8-15   NOP        0           0       0      0          0
+=====  =========  ==========  ======  =====  =========  ====
+
+The sequence after a start (CTRL.INIT_START or ``init_auto_start``) is:
+
+1. STATUS.INIT_STARTED is set, and the timing, address-map and init registers lock.
+2. ``dfi_reset_n`` and ``dfi_init_start`` rise. ``dfi_init_start`` falls after
+   ``dfi_init_complete`` is seen high.
+3. ``dfi_cke`` rises, and the controller waits tXS.
+4. The table runs from entry 0. An entry places its command for every pseudo-channel in PC_MASK in one
+   cycle (PC0 at phase 0, PC1 at phase 2), and the next entry follows at least WAIT_CK CK later. A
+   NOP entry places nothing and only waits. The table stops after the entry with LAST set, or after
+   entry 15.
+5. After the last wait, STATUS.INIT_DONE is set, refresh starts with zero debt and the AXI ports open.
+
+The controller does not check the table against the timing registers. A table that breaks a DRAM rule
+is flagged by the DRAM model.
+
+Power-down
+~~~~~~~~~~
+
+With POWER.PD_ENABLE set, the channel enters power-down after POWER.PD_IDLE consecutive idle
+cycles. A cycle is idle when both pseudo-channels have empty queues and nothing in flight and no port
+holds a valid AXI request or a burst in progress. Entry holds the schedulers, closes every open page
+(PREA or PRE), waits until every bank is idle, then places PDE with ``dfi_cke`` low. STATUS.PD_ACTIVE
+is set from the PDE cycle to the PDX cycle.
+
+Power-down exits on port activity, queued work, or refresh reaching the urgent level (refresh is
+postponed while powered down). Exit places PDX with ``dfi_cke`` high, no earlier than tCKE after PDE,
+and commands resume after tXP. An access that arrives in power-down waits for the exit.
+
+Self-refresh
+~~~~~~~~~~~~
+
+Setting CTRL.SR_REQ requests self-refresh, and the request takes effect in bounded time even under
+traffic:
+
+1. The arbiters stop granting at once. The ports keep accepting AXI handshakes into their own buffers
+   and then backpressure.
+2. The queued work of both pseudo-channels drains, including read data still due from the DRAM.
+3. Every page closes, and the controller waits until every bank is idle.
+4. SRE is placed with ``dfi_cke`` low, and STATUS.SR_ACTIVE is set.
+
+With the default registers SRE follows the SR_REQ write within 3,000 cycles (see Read latency bound).
+An SR_REQ set before INIT_DONE takes effect after INIT_DONE. Once the request has been seen the entry
+completes even if SR_REQ is cleared meanwhile. Clearing SR_REQ after that places SRX with
+``dfi_cke`` high (no earlier than tCKE after SRE), clears SR_ACTIVE, waits tXS, restarts refresh with
+zero debt, and resumes grants. Power-down is not entered while SR_REQ is set.
+
+Registers
+---------
+
+The registers sit on APB4 in the ``clk`` domain. Every transfer completes in its access phase with no
+wait state (``apb_pready`` is 1). ``apb_pstrb`` is ignored, and bits 1 to 0 of ``apb_paddr`` are
+ignored. An access with PSLVERR has no effect, so a rejected write leaves every field of the register
+unchanged. These cases give PSLVERR:
+
+- any access to an address not listed below (reads return 0),
+- a write to a read-only register,
+- a write to a locked register after STATUS.INIT_STARTED is set,
+- a write whose value breaks the register's own rule, given in its table.
+
+Reserved bits read 0 and ignore writes. A field marked W1 acts when written with 1 and reads 0. A
+change of a writable field takes effect in the cycle after the access phase.
+
+ID (0x000)
+~~~~~~~~~~
+
+=====  ======  ==========  ======  ==========================
+Field  Bits    Reset       Access  Meaning
+=====  ======  ==========  ======  ==========================
+ID     [31:0]  0x53420100  RO      Block identification
+=====  ======  ==========  ======  ==========================
+
+CTRL (0x004)
+~~~~~~~~~~~~
+
+==========  ====  =====  ======  ======================================================================
+Field       Bits  Reset  Access  Meaning
+==========  ====  =====  ======  ======================================================================
+INIT_START  [0]   0      W1      Starts initialization. Ignored once INIT_STARTED is set
+SR_REQ      [1]   0      RW      Requests self-refresh while set (see Self-refresh)
+CNT_CLEAR   [2]   0      W1      Clears every counter, the cycle counter included
+CNT_FREEZE  [3]   0      RW      Every counter holds its value while set
+==========  ====  =====  ======  ======================================================================
+
+Writable at any time. No value gives PSLVERR.
+
+STATUS (0x008)
+~~~~~~~~~~~~~~
+
+============  ====  =====  ======  ===============================================================
+Field         Bits  Reset  Access  Meaning
+============  ====  =====  ======  ===============================================================
+INIT_STARTED  [0]   0      RO      Initialization has been started, locked registers are locked
+INIT_DONE     [1]   0      RO      The init table has completed and the AXI ports are open
+PD_ACTIVE     [2]   0      RO      In power-down, from the PDE cycle to the PDX cycle
+SR_ACTIVE     [3]   0      RO      In self-refresh, from the SRE cycle to the SRX cycle
+============  ====  =====  ======  ===============================================================
+
+POLICY (0x010)
+~~~~~~~~~~~~~~
+
+============  =====  =====  ======  ============================================================
+Field         Bits   Reset  Access  Meaning
+============  =====  =====  ======  ============================================================
+MODE          [1:0]  1      RW      0 closed, 1 adaptive, 2 open
+BYPASS_LIMIT  [7:4]  8      RW      Bypasses after which a bank becomes bypass-limited
+============  =====  =====  ======  ============================================================
+
+Writable at any time. PSLVERR when MODE is 3 or BYPASS_LIMIT is 0. A request whose count already
+reaches a lowered limit makes its bank bypass-limited in the next cycle.
+
+WATERMARK (0x014)
+~~~~~~~~~~~~~~~~~
+
+=======  ======  =====  ======  ==================================================
+Field    Bits    Reset  Access  Meaning
+=======  ======  =====  ======  ==================================================
+WQ_LOW   [6:0]   16     RW      A watermark write batch ends at or below this level
+WQ_HIGH  [14:8]  48     RW      A watermark write batch starts at or above this level
+=======  ======  =====  ======  ==================================================
+
+Writable at any time. PSLVERR when WQ_LOW >= WQ_HIGH or WQ_HIGH > 64.
+
+BATCH (0x018)
+~~~~~~~~~~~~~
+
+===============  ======  =====  ======  ==============================================
+Field            Bits    Reset  Access  Meaning
+===============  ======  =====  ======  ==============================================
+MIN_READ_BATCH   [6:0]   16     RW      Reads a read batch issues before the read guard
+MAX_WRITE_BATCH  [14:8]  32     RW      Writes after which a batch ends if reads wait
+===============  ======  =====  ======  ==============================================
+
+Writable at any time. PSLVERR when either field is 0 or above 64.
+
+PORT_WEIGHT (0x01C)
+~~~~~~~~~~~~~~~~~~~
+
+========  ===========  =====  ======  ======================================
+Field     Bits         Reset  Access  Meaning
+========  ===========  =====  ======  ======================================
+WEIGHT_p  [4p+3:4p]    1      RW      Round-robin weight of port p (1 to 15)
+========  ===========  =====  ======  ======================================
+
+Reset value 0x00001111. Writable at any time. PSLVERR when any weight is 0.
+
+PORT_QOS (0x020)
+~~~~~~~~~~~~~~~~
+
+========  =====  =====  ======  ==================================================
+Field     Bits   Reset  Access  Meaning
+========  =====  =====  ======  ==================================================
+QOS_HIGH  [3:0]  8      RW      AxQOS at or above this value is the high class
+========  =====  =====  ======  ==================================================
+
+Writable at any time. No value gives PSLVERR.
+
+REFRESH (0x024)
+~~~~~~~~~~~~~~~
+
+==============  =======  =====  ======  ===================================================
+Field           Bits     Reset  Access  Meaning
+==============  =======  =====  ======  ===================================================
+ALL_BANK        [0]      0      RW      1 all-bank refresh, 0 per-bank refresh
+POSTPONE_LIMIT  [12:8]   8      RW      Largest refresh debt
+PULLIN_LIMIT    [20:16]  4      RW      Largest number of refreshes pulled in
+==============  =======  =====  ======  ===================================================
+
+PSLVERR when POSTPONE_LIMIT is 0 or above 16, or PULLIN_LIMIT is above 16. Write it before
+INIT_START or while SR_ACTIVE is set (see Refresh).
+
+POWER (0x028)
+~~~~~~~~~~~~~
+
+=========  =======  =====  ======  ==================================================
+Field      Bits     Reset  Access  Meaning
+=========  =======  =====  ======  ==================================================
+PD_ENABLE  [0]      1      RW      Idle power-down enabled
+PD_IDLE    [31:16]  256    RW      Idle cycles before power-down entry
+=========  =======  =====  ======  ==================================================
+
+Writable at any time. No value gives PSLVERR.
+
+TIMING[i] (0x040 + 4i, i = 0 to 22)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ======================  ===============  ======  ==========================================
+Field  Bits                    Reset            Access  Meaning
+=====  ======================  ===============  ======  ==========================================
+VALUE  [7:0], [9:0] or [15:0]  default set      RW      Parameter i of the timing set, in CK
+=====  ======================  ===============  ======  ==========================================
+
+The index i, the field width and the reset value of each parameter are given in the default timing
+set table. Locked after INIT_STARTED. Addresses 0x09C to 0x0BC are unmapped.
+
+MAP_SEL[k] (0x0C0 + 4k, k = 0 to 6)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Word k holds the 5-bit selects of address fields 4k to 4k+3 at bits [4:0], [12:8], [20:16] and
+[28:24]. The fields are numbered 0 pc, 1 bg[0], 2 bg[1], 3 ba[0], 4 ba[1], 5 to 9 col[0] to col[4],
+and 10 to 24 row[0] to row[14]. Word 6 holds row[14] at [4:0] only. A select s takes block address
+bit a[s].
+
+====  ===================================  ==========
+Word  Fields                               Reset
+====  ===================================  ==========
+0     pc, bg[0], bg[1], ba[0]              0x08020100
+1     ba[1], col[0], col[1], col[2]        0x05040309
+2     col[3], col[4], row[0], row[1]       0x0B0A0706
+3     row[2] to row[5]                     0x0F0E0D0C
+4     row[6] to row[9]                     0x13121110
+5     row[10] to row[13]                   0x17161514
+6     row[14]                              0x00000018
+====  ===================================  ==========
+
+Locked after INIT_STARTED. PSLVERR when a select of the word is above 24.
+
+MAP_HASH[i] (0x0E0 + 4i, i = 0 to 3) and MAP_CTRL (0x0F0)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  ======  ======  ======  ==============================================
+Field          Bits    Reset   Access  Meaning
+=============  ======  ======  ======  ==============================================
+MAP_HASH[0]    [14:0]  0x1111  RW      Row bits folded into ba[0]
+MAP_HASH[1]    [14:0]  0x2222  RW      Row bits folded into ba[1]
+MAP_HASH[2]    [14:0]  0x4444  RW      Row bits folded into bg[0]
+MAP_HASH[3]    [14:0]  0x0888  RW      Row bits folded into bg[1]
+HASH_EN        [0]     1       RW      Bank hash enabled (MAP_CTRL)
+=============  ======  ======  ======  ==============================================
+
+Locked after INIT_STARTED. No value gives PSLVERR.
+
+INIT[e] (0x100 + 8e and 0x104 + 8e, e = 0 to 15)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ====  =======  =====  ======  ==========================================================
+Field    Word  Bits     Reset  Access  Meaning
+=======  ====  =======  =====  ======  ==========================================================
+CMD      0     [3:0]    table  RW      Command, row_cmd_e value: 0 NOP, 3 PREA, 5 REFAB, 6 MRS
+PC_MASK  0     [5:4]    table  RW      Bit c sends the command to PCc
+BANK     0     [11:8]   table  RW      Mode register number for MRS
+LAST     0     [12]     table  RW      Last entry of the sequence
+ADDR     0     [30:16]  table  RW      Opcode for MRS
+WAIT_CK  1     [15:0]   table  RW      CK to wait after the command
+=======  ====  =======  =====  ======  ==========================================================
+
+The reset values form the default init table (word 0 of entries 0 to 7 reads 0x30, 0x33, 0x36,
+0x136, 0x236, 0x336, 0x35 and 0x1035, and entries 8 to 15 read 0). Both words are locked after
+INIT_STARTED. PSLVERR when CMD is not 0, 3, 5 or 6.
+
+Counters
+~~~~~~~~
+
+Every counter is read-only and 32 bits wide and wraps, except the 64-bit cycle counter. A read of
+CNT_CYCLE_LO captures the upper half, which the next read of CNT_CYCLE_HI returns. CTRL.CNT_CLEAR
+sets every counter to zero in the cycle after the write, and events of that cycle are lost. An event
+is counted in the cycle its command is chosen, which is a fixed number of cycles before the command
+appears on the DFI.
+
+==================  ======================  ================================================================
+Register            Address                 Counts
+==================  ======================  ================================================================
+CNT_CYCLE_LO, _HI   0x200, 0x204            Cycles since reset, 64 bits
+CNT_BYPASS[c]       0x210 + 16c             Cycles in which a column of PCc issued as a bypass (at most one
+                                            per cycle)
+CNT_DISABLE[c]      0x214 + 16c             Cycles in which a bank of PCc became bypass-limited (at most one
+                                            per cycle, refresh-urgent banks not counted)
+CNT_BUSY[c]         0x218 + 16c             DFI data phases of PCc that its RD and WR commands occupy, two per
+                                            command (forwarded reads not counted)
+CNT_ACT[c][b]       0x400 + 64c + 4b        ACT commands to bank b of PCc
+CNT_HIT[c][b]       0x500 + 64c + 4b        RD and WR commands to bank b of PCc that are not the first column
+                                            since the bank's last ACT
+==================  ======================  ================================================================
+
+Addresses 0x21C and 0x22C are unmapped.
+
+Performance targets
+-------------------
+
+The targets and their workloads are fixed here before any measurement and are not changed by results.
+
+Common conditions
+~~~~~~~~~~~~~~~~~
+
+- Default registers except POLICY.MODE as stated, default timing set, PHY delay D = 0.
+- All four ports active. RREADY and BREADY are always high. AxQOS is 0 and ``port_urgent`` is low.
+- Every burst uses AxSIZE 5. A write beat carries random data and all 32 strobes set.
+- Each port has its own generator, ``std::mt19937_64`` seeded with 16 x seed + p, where seed is the
+  test's seed (1 for the target runs). A draw in [0, N) is the next 64-bit output modulo N.
+- A port keeps at most 32 read beats outstanding (AR accepted, R not yet returned) and at most 32
+  write beats outstanding (AW accepted, B not yet returned), and otherwise issues as fast as the
+  handshakes allow.
+- Traffic starts once STATUS.INIT_DONE reads 1. Warm-up is the 2,000 cycles after the first AR or AW
+  handshake, and the measurement window is the 20,000 cycles after warm-up.
+- The harness measures at the ports and the DFI. The counters are read as a cross-check only.
+
+Workloads and targets
+~~~~~~~~~~~~~~~~~~~~~
+
+1. **Streaming reads.** Each port draws one 4 KB-aligned base in [0, 1 GiB) and reads 256-byte INCR
+   bursts (AxLEN 7) at consecutive addresses from it, wrapping at 1 GiB. Burst n of a port uses ID
+   n mod 4. Adaptive mode. Target: at least 85% of the DFI data phases of the window carry data,
+   counting a phase of pseudo-channel c as busy when ``dfi_rddata_valid[c]`` or ``dfi_wrdata_en[c]``
+   is high (out of 2 x 4 x 20,000 phases).
+2. **Temporal-locality mix.** Each port emits runs. A run draws a block address B and a length L in 4
+   to 16, and its L accesses go to B with byte address bits [12:8] (the column under the default map)
+   drawn anew for each access, so every access of the run is to one DRAM page. After each run access,
+   with probability 1/4, one random access follows, to a block drawn until its pseudo-channel and bank
+   differ from the run's. Every access is one beat (AxLEN 0), a read with probability 3/4 and a write
+   otherwise, with an ID drawn in 0 to 63. The same seed runs in closed and in adaptive mode. Targets:
+   adaptive mode issues at most 40% of the activates per completed beat of closed mode, and completes
+   at least 1.3 times as many beats in the window (R handshakes plus write beats whose B returned).
+3. **Uniform random reads.** Each port reads single 32-byte beats (AxLEN 0) at blocks drawn uniformly
+   in [0, 1 GiB), with IDs drawn in 0 to 63. The same seed runs in closed and in adaptive mode.
+   Target: adaptive mode returns at least 97% of the read beats of closed mode in the window.
+4. **Bypass limit and latency.** Ports 0 to 2 read single beats at random columns of one page (bank b,
+   row X) with 16 beats outstanding each. Every 1,000 cycles port 3 reads one beat of bank b at
+   another row, 50 times, and the run repeats with BYPASS_LIMIT 1, 4, 8 and 15. Target: for each
+   port 3 read r, the RD commands to bank b at a row other than r's that issue after AR(r) and before
+   the column of r, and belong to beats whose AR handshake is at least 8 cycles after AR(r), number at
+   most BYPASS_LIMIT. In every test the bound checker of the queues asserts that no request's bypass
+   count exceeds BYPASS_LIMIT, and every test that meets the assumptions of the next section checks
+   every read beat against the latency bound, workloads 1 to 4 included.
+
+Read latency bound
+------------------
+
+The latency of a read beat is the number of cycles from its AR handshake to its R handshake. The
+bound below is derived from the registers and the timing set only, before any measurement. It holds
+under these assumptions:
+
+- default registers (per-bank refresh) and default timing set, PHY delay D = 0,
+- RREADY always high,
+- at most 32 read beats outstanding per port, so at most 128 in the block,
+- no urgency, equal QoS and equal port weights,
+- no self-refresh request and no register write during the run (power-down is allowed).
+
+Derivation, per read beat r of bank b in pseudo-channel c:
+
+1. One request costs at most S = 74 CK of service on one bank: ACT to WR (tRCD 20), WR to PRE
+   (WL + 2 + tWR = 34, more than tRAS - tRCD = 28), PRE to ACT (tRP 20). A read costs less (tRC =
+   68). We assume every request is served one after another on bank b, which is the slowest case,
+   because requests to other banks overlap and the activate limits (one ACT per 6 CK under tFAW) are
+   far below S.
+2. Reads served in pseudo-channel c before r: at most 127 that entered the queue before r (every other
+   outstanding read beat), plus at most 8 younger hits that bypass r. With r, 136 reads cost
+   136 x 74 = 10,064 CK.
+3. Each read batch serves at least 16 reads before a write batch may start while r is eligible, so
+   136 reads meet at most 9 write batches. While r waits on a write, that write can sit behind up to
+   63 older writes, which takes at most 2 more batches. Each of the 11 write batches issues at most 32
+   writes because r waits, and costs at most 32 x 74 + 20 (tRTW) + 22 (WL + 2 + tWTR_L) = 2,410 CK,
+   which gives 26,510 CK.
+4. Bank b is refreshed once per round of 16 intervals (5,616 CK), and postponement and pull-in can
+   bring two refreshes of one bank together, so a window of W CK holds at most W/5,616 + 2 rounded up
+   refreshes of b. Each costs at most S + tRFCpb + tRP = 324 CK. With W = 36,574 + 324 n, n = 10
+   refreshes fit (W = 39,814 CK, 7.09 rounds, 8 + 2 = 10), adding 3,240 CK.
+5. Steps 2 to 4 total 39,814 CK, which is 9,954 cycles.
+6. Before r enters the queue its port splits at most 31 older beats at one per cycle, and r enters
+   within 8 cycles of its turn: 40 cycles. A power-down exit adds at most 4 cycles (PDX and tXP).
+7. After r's column: the command pipeline, RL + 2 = 26 CK, data assembly and the return buffer take
+   at most 16 cycles, and at most 31 other beats of the port leave on R before r: 47 cycles. Older
+   beats of the same ID in the other pseudo-channel have earlier AR handshakes and the same bound, so
+   they add nothing.
+
+The bound is 40 + 4 + 9,954 + 47 = 10,045 cycles, and the harness checks 10,045 cycles (27.9 us).
+It is deliberately loose, because it assumes every request lands on one bank after a write to
+another row. With the PHY delay D the bound grows by D/4 cycles rounded up.
+
+Self-refresh entry follows the same reasoning with no new inserts: at most 64 reads and 64 writes per
+pseudo-channel cost 128 x 74 = 9,472 CK, batch turnarounds at most 168 CK, refreshes at most
+4 x 324 = 1,296 CK, and the final close and read data at most 80 CK, so SRE is placed within 2,754
+cycles of the SR_REQ write plus a few pipeline cycles. The harness checks 3,000 cycles.
