@@ -1,0 +1,442 @@
+// Random testbench of the read return against a model of issue order, DFI timing and slots.
+module tb_read_return;
+  import sbm_pkg::*;
+
+  localparam int unsigned PHASE_CYCLES = 20000;
+  localparam int unsigned PHASES = 4;
+  localparam int unsigned RESET_CYCLE = 2 * PHASE_CYCLES + 1234;  // inside the full-rate phase
+  localparam int unsigned RESET_LENGTH = 4;
+  localparam int unsigned DRAIN_LIMIT = 2000;
+  localparam int unsigned RING_W = 8;
+  localparam int unsigned RING = 1 << RING_W;  // CK of scheduled DFI read data
+  localparam int unsigned BLOCK_WORDS = AXI_DATA_W / 32;
+
+  logic                                                        clk;
+  logic                                                        rst_n;
+
+  rd_issue_t [   NUM_PC-1:0][  COL_SLOTS-1:0]                  pc_rd_issue;
+  logic      [   NUM_PC-1:0][  COL_SLOTS-1:0][ AXI_DATA_W-1:0] pc_fwd_data;
+  logic      [   NUM_PC-1:0][ NUM_PHASES-1:0]                  mux_rddata_valid;
+  logic      [   NUM_PC-1:0][ NUM_PHASES-1:0][ DFI_DATA_W-1:0] mux_rddata;
+  logic      [   NUM_PC-1:0][            1:0]                  rr_tag_credit;
+  logic      [   NUM_PC-1:0][            1:0]                  rr_fwd_credit;
+  logic      [NUM_PORTS-1:0][     NUM_PC-1:0]                  rr_fill_valid;
+  logic      [NUM_PORTS-1:0][     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
+  logic      [NUM_PORTS-1:0]                                   port_rr_read_valid;
+  logic      [NUM_PORTS-1:0][       PC_W-1:0]                  port_rr_read_pc;
+  logic      [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]                  port_rr_read_slot;
+  logic      [NUM_PORTS-1:0][ AXI_DATA_W-1:0]                  rr_port_read_data;
+
+  sbm_read_return u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pc_rd_issue       (pc_rd_issue),
+      .pc_fwd_data       (pc_fwd_data),
+      .mux_rddata_valid  (mux_rddata_valid),
+      .mux_rddata        (mux_rddata),
+      .rr_tag_credit     (rr_tag_credit),
+      .rr_fwd_credit     (rr_fwd_credit),
+      .rr_fill_valid     (rr_fill_valid),
+      .rr_fill_slot      (rr_fill_slot),
+      .port_rr_read_valid(port_rr_read_valid),
+      .port_rr_read_pc   (port_rr_read_pc),
+      .port_rr_read_slot (port_rr_read_slot),
+      .rr_port_read_data (rr_port_read_data)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // CHECK BOOKKEEPING
+  int unsigned checks;
+  int unsigned errors;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("ERROR t=%0t: %s", $time, what);
+    end
+  endfunction
+
+  // TRAFFIC SETTINGS OF THE CURRENT PHASE, IN PERCENT
+  int unsigned issue_pct;  // a pseudo-channel issues in a cycle
+  int unsigned pair_pct;  // an issue cycle has both column slots
+  int unsigned fwd_pct;  // a read is forwarded
+  int unsigned read_pct;  // a port reads a filled beat in a cycle
+
+  // Fixed DFI read latency of this run, in CK after the column command
+  int unsigned dfi_latency;
+
+  // MODEL STATE
+  typedef struct packed {
+    logic [COL_SLOTS-1:0] valid;
+    logic [COL_SLOTS-1:0][PORT_W-1:0] port;
+    logic [COL_SLOTS-1:0][RBUF_SLOT_W-1:0] slot;
+    logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] data;
+  } group_t;
+
+  typedef struct packed {
+    logic [PC_W-1:0] pc;
+    logic [RBUF_SLOT_W-1:0] slot;
+  } beat_ref_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PC_W-1:0] pc;
+    logic [RBUF_SLOT_W-1:0] slot;
+    logic [AXI_DATA_W-1:0] data;
+  } pending_read_t;
+
+  int unsigned                    tag_credits             [   NUM_PC];
+  int unsigned                    fwd_credits             [   NUM_PC];
+  int unsigned                    free_slots              [NUM_PORTS] [NUM_PC] [         $];
+  group_t                         expected_groups         [   NUM_PC] [     $];
+  logic          [AXI_DATA_W-1:0] slot_data               [NUM_PORTS] [NUM_PC] [RBUF_SLOTS];
+  beat_ref_t                      readable                [NUM_PORTS] [     $];
+  pending_read_t                  pending_read            [NUM_PORTS];
+  logic                           ring_valid              [   NUM_PC] [  RING];
+  logic          [DFI_DATA_W-1:0] ring_data               [   NUM_PC] [  RING];
+  int unsigned                    cycle;
+
+  // Scenario counters, required to be nonzero at the end
+  int unsigned                    partition_full_cycles;
+  int unsigned                    straddled_reads;
+  int unsigned                    paired_issues;
+  int unsigned                    forwarded_reads;
+  int unsigned                    fwd_credit_empty_cycles;
+  int unsigned                    beats_read;
+
+  function automatic logic [AXI_DATA_W-1:0] random_block();
+    logic [AXI_DATA_W-1:0] block;
+    for (int w = 0; w < BLOCK_WORDS; w++) block[w*32+:32] = $urandom();
+    return block;
+  endfunction
+
+  function automatic bit chance(input int unsigned pct);
+    return $urandom_range(0, 99) < pct;
+  endfunction
+
+  function automatic void model_reset();
+    for (int c = 0; c < NUM_PC; c++) begin
+      tag_credits[c] = RR_TAG_DEPTH;
+      fwd_credits[c] = RR_FWD_DEPTH;
+      expected_groups[c].delete();
+      for (int k = 0; k < RING; k++) ring_valid[c][k] = 1'b0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      readable[p].delete();
+      pending_read[p] = '0;
+      for (int c = 0; c < NUM_PC; c++) begin
+        free_slots[p][c].delete();
+        for (int s = 0; s < RBUF_SLOTS; s++) free_slots[p][c].push_back(s);
+        free_slots[p][c].shuffle();
+      end
+    end
+  endfunction
+
+  function automatic void drive_idle();
+    pc_rd_issue        = '0;
+    pc_fwd_data        = '0;
+    mux_rddata_valid   = '0;
+    mux_rddata         = '0;
+    port_rr_read_valid = '0;
+    port_rr_read_pc    = '0;
+    port_rr_read_slot  = '0;
+  endfunction
+
+  function automatic void set_phase(input int unsigned phase);
+    case (phase)
+      0: begin  // mixed traffic
+        issue_pct = 60;
+        pair_pct  = 40;
+        fwd_pct   = 25;
+        read_pct  = 70;
+      end
+      1: begin  // slow ports: partitions fill and issue stalls on slots
+        issue_pct = 90;
+        pair_pct  = 50;
+        fwd_pct   = 20;
+        read_pct  = 8;
+      end
+      2: begin  // full rate: two reads per cycle on both pseudo-channels
+        issue_pct = 100;
+        pair_pct  = 100;
+        fwd_pct   = 10;
+        read_pct  = 100;
+      end
+      default: begin  // forward heavy
+        issue_pct = 80;
+        pair_pct  = 60;
+        fwd_pct   = 80;
+        read_pct  = 90;
+      end
+    endcase
+  endfunction
+
+  // CREDITS
+  function automatic void take_credits();
+    for (int c = 0; c < NUM_PC; c++) begin
+      tag_credits[c] += 32'(rr_tag_credit[c]);
+      fwd_credits[c] += 32'(rr_fwd_credit[c]);
+      check(rr_tag_credit[c] <= 2 && rr_fwd_credit[c] <= rr_tag_credit[c], $sformatf(
+            "PC%0d credit pulse out of range (tag %0d, forward %0d)",
+            c,
+            rr_tag_credit[c],
+            rr_fwd_credit[c]
+            ));
+      check(tag_credits[c] <= RR_TAG_DEPTH && fwd_credits[c] <= RR_FWD_DEPTH, $sformatf(
+            "PC%0d returned more credits than it took (tag %0d, forward %0d)",
+            c,
+            tag_credits[c],
+            fwd_credits[c]
+            ));
+    end
+  endfunction
+
+  // PORT READ DATA, ONE CYCLE AFTER THE READ
+  function automatic void check_read_data();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (pending_read[p].valid) begin
+        check(rr_port_read_data[p] == pending_read[p].data, $sformatf(
+              "port %0d PC%0d slot %0d read data mismatch",
+              p,
+              pending_read[p].pc,
+              pending_read[p].slot
+              ));
+        free_slots[p][pending_read[p].pc].push_back(int'(pending_read[p].slot));
+        beats_read++;
+        pending_read[p] = '0;
+      end
+    end
+  endfunction
+
+  // FILL NOTIFICATIONS
+  // The reads of one issue cycle must be filled together, in issue order per pseudo-channel.
+  function automatic void check_fills(ref beat_ref_t filled[NUM_PORTS][$]);
+    for (int c = 0; c < NUM_PC; c++) begin
+      logic [NUM_PORTS-1:0] seen;
+      group_t head;
+      for (int p = 0; p < NUM_PORTS; p++) seen[p] = rr_fill_valid[p][c];
+      if (seen == '0) continue;
+      if (expected_groups[c].size() == 0) begin
+        check(1'b0, $sformatf("PC%0d fill with no read outstanding", c));
+        continue;
+      end
+      head = expected_groups[c].pop_front();
+      for (int l = 0; l < COL_SLOTS; l++) begin
+        if (head.valid[l]) begin
+          check(seen[head.port[l]] && rr_fill_slot[head.port[l]][c] == head.slot[l], $sformatf(
+                "PC%0d lane %0d fill of port %0d slot %0d missing or out of order",
+                c,
+                l,
+                head.port[l],
+                head.slot[l]
+                ));
+          seen[head.port[l]] = 1'b0;
+          slot_data[head.port[l]][c][head.slot[l]] = head.data[l];
+          filled[head.port[l]].push_back('{pc: PC_W'(c), slot: head.slot[l]});
+        end
+      end
+      check(seen == '0, $sformatf("PC%0d fill of a port with no read in the oldest issue", c));
+    end
+  endfunction
+
+  // PORT READERS
+  // Each port reads one filled beat per cycle at most, from either pseudo-channel.
+  function automatic void drive_port_reads();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (readable[p].size() != 0 && chance(read_pct)) begin
+        int unsigned pick;
+        beat_ref_t   beat;
+        pick = $urandom_range(0, readable[p].size() - 1);
+        beat = readable[p][pick];
+        readable[p].delete(pick);
+        port_rr_read_valid[p] = 1'b1;
+        port_rr_read_pc[p] = beat.pc;
+        port_rr_read_slot[p] = beat.slot;
+        pending_read[p] = '{
+            valid: 1'b1,
+            pc: beat.pc,
+            slot: beat.slot,
+            data: slot_data[p][beat.pc][beat.slot]
+        };
+      end
+    end
+  endfunction
+
+  // ISSUER
+  // A DRAM read issued in column slot s at cycle t is on the DFI at CK 4(t+1)+2s+c and returns
+  // its two halves dfi_latency CK later, low half first.
+  function automatic void issue_reads(input bit allow);
+    for (int c = 0; c < NUM_PC; c++) begin
+      group_t group;
+      logic [NUM_PORTS-1:0] used_ports;
+      int unsigned lanes_wanted;
+      group = '0;
+      used_ports = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (free_slots[p][c].size() == 0) partition_full_cycles++;
+      end
+      if (fwd_credits[c] == 0) fwd_credit_empty_cycles++;
+      if (!allow || !chance(issue_pct)) continue;
+      lanes_wanted = chance(pair_pct) ? 3 : $urandom_range(1, 2);
+      for (int l = 0; l < COL_SLOTS; l++) begin
+        int unsigned port;
+        int unsigned tries;
+        bit found;
+        if (!lanes_wanted[l] || tag_credits[c] == 0) continue;
+        found = 1'b0;
+        port  = $urandom_range(0, NUM_PORTS - 1);
+        for (tries = 0; tries < NUM_PORTS && !found; tries++) begin
+          if (!used_ports[port] && free_slots[port][c].size() != 0) found = 1'b1;
+          else port = (port + 1) % NUM_PORTS;
+        end
+        if (!found) continue;
+        used_ports[port] = 1'b1;
+        tag_credits[c]--;
+        group.valid[l] = 1'b1;
+        group.port[l] = PORT_W'(port);
+        group.slot[l] = RBUF_SLOT_W'(free_slots[port][c].pop_front());
+        group.data[l] = random_block();
+
+        pc_rd_issue[c][l].valid = 1'b1;
+        pc_rd_issue[c][l].port = group.port[l];
+        pc_rd_issue[c][l].slot = group.slot[l];
+        if (fwd_credits[c] != 0 && chance(fwd_pct)) begin
+          fwd_credits[c]--;
+          forwarded_reads++;
+          pc_rd_issue[c][l].fwd = 1'b1;
+          pc_fwd_data[c][l]     = group.data[l];
+        end else begin
+          int unsigned ck;
+          pc_rd_issue[c][l].fwd = 1'b0;
+          pc_fwd_data[c][l]     = random_block();  // ignored for DRAM reads
+          ck                    = 4 * (cycle + 1) + 2 * l + c + dfi_latency;
+          if (ck % 4 == 3) straddled_reads++;
+          ring_valid[c][RING_W'(ck)] = 1'b1;
+          ring_data[c][RING_W'(ck)] = group.data[l][DFI_DATA_W-1:0];
+          ring_valid[c][RING_W'(ck+1)] = 1'b1;
+          ring_data[c][RING_W'(ck+1)] = group.data[l][AXI_DATA_W-1:DFI_DATA_W];
+        end
+      end
+      if (group.valid != '0) expected_groups[c].push_back(group);
+      if (group.valid == 2'b11) paired_issues++;
+    end
+  endfunction
+
+  // DFI READ DATA MODEL
+  function automatic void drive_dfi();
+    for (int c = 0; c < NUM_PC; c++) begin
+      for (int ph = 0; ph < NUM_PHASES; ph++) begin
+        logic [RING_W-1:0] index;
+        index = RING_W'(4 * cycle + ph);
+        mux_rddata_valid[c][ph] = ring_valid[c][index];
+        // idle phases carry noise
+        mux_rddata[c][ph] = ring_valid[c][index] ? ring_data[c][index] : random_block()[DFI_DATA_W-1:0];
+        ring_valid[c][index] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic bit drained();
+    bit empty;
+    empty = 1'b1;
+    for (int c = 0; c < NUM_PC; c++) begin
+      if (expected_groups[c].size() != 0) empty = 1'b0;
+      if (tag_credits[c] != RR_TAG_DEPTH || fwd_credits[c] != RR_FWD_DEPTH) empty = 1'b0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (readable[p].size() != 0 || pending_read[p].valid) empty = 1'b0;
+    end
+    return empty;
+  endfunction
+
+  // ONE CYCLE
+  // Outputs of the cycle are sampled and the inputs of the same cycle are driven at the falling
+  // edge. Every output is a register or RAM output, so none depends on these inputs.
+  function automatic void step(input bit allow_issue);
+    beat_ref_t filled[NUM_PORTS][$];
+    drive_idle();
+    take_credits();
+    check_read_data();
+    check_fills(filled);
+    drive_port_reads();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < filled[p].size(); k++) readable[p].push_back(filled[p][k]);
+    end
+    issue_reads(allow_issue);
+    drive_dfi();
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    int unsigned waited;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    checks = 0;
+    errors = 0;
+    partition_full_cycles = 0;
+    straddled_reads = 0;
+    paired_issues = 0;
+    forwarded_reads = 0;
+    fwd_credit_empty_cycles = 0;
+    beats_read = 0;
+    // read latency of the default timing set plus a PHY delay of 0 to 19 CK
+    dfi_latency = int'(TIMING_DEFAULT.rl) + $urandom_range(0, 19);
+    $display("read_return: seed %0d, DFI read latency %0d CK", seed, dfi_latency);
+
+    drive_idle();
+    model_reset();
+    rst_n = 1'b0;
+    cycle = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int unsigned phase = 0; phase < PHASES; phase++) begin
+      set_phase(phase);
+      for (int unsigned k = 0; k < PHASE_CYCLES; k++) begin
+        if (phase * PHASE_CYCLES + k == RESET_CYCLE) begin
+          // reset in mid-traffic; data still on its way from the DRAM is lost with it
+          drive_idle();
+          rst_n = 1'b0;
+          repeat (RESET_LENGTH) begin
+            @(negedge clk);
+            cycle++;
+          end
+          model_reset();
+          rst_n = 1'b1;
+        end
+        step(1'b1);
+        @(negedge clk);
+        cycle++;
+      end
+    end
+
+    // DRAIN
+    read_pct = 100;
+    waited   = 0;
+    while (!drained() && waited < DRAIN_LIMIT) begin
+      step(1'b0);
+      @(negedge clk);
+      cycle++;
+      waited++;
+    end
+    check(drained(), "reads still outstanding or credits missing after the drain");
+
+    check(partition_full_cycles != 0, "no port partition was ever full");
+    check(straddled_reads != 0, "no read straddled two cycles");
+    check(paired_issues != 0, "no cycle issued two reads");
+    check(forwarded_reads != 0, "no forwarded read");
+    check(fwd_credit_empty_cycles != 0, "forward credits never ran out");
+    $display("read_return: %0d beats read, %0d forwarded, %0d straddled", beats_read,
+             forwarded_reads, straddled_reads);
+    $display("read_return: %0d partition-full cycles, %0d cycles without forward credit",
+             partition_full_cycles, fwd_credit_empty_cycles);
+
+    $display("read_return: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "read_return: FAILED");
+    $finish;
+  end
+
+endmodule
