@@ -1,0 +1,865 @@
+// Unit testbench of one AXI port with a behavioural arbiter and return buffer.
+module tb_axi_port;
+  import sbm_pkg::*;
+  import axi_model_pkg::*;
+
+  localparam int NUM_IDS = 1 << AXI_ID_W;
+  localparam int DRAIN_LIMIT = 100000;
+
+  logic                                          clk;
+  logic                                          rst_n;
+  cfg_t                                          cfg;
+  logic                                          port_enable;
+  longint                                        cycle;
+
+  int                                            checks;
+  int                                            errors;
+
+  // DUT SIGNALS
+  logic                                          axi_awvalid;
+  logic                                          axi_awready;
+  logic       [   AXI_ID_W-1:0]                  axi_awid;
+  logic       [ AXI_ADDR_W-1:0]                  axi_awaddr;
+  logic       [  AXI_LEN_W-1:0]                  axi_awlen;
+  logic       [            2:0]                  axi_awsize;
+  logic       [            1:0]                  axi_awburst;
+  logic                                          axi_awlock;
+  logic       [  AXI_QOS_W-1:0]                  axi_awqos;
+  logic                                          axi_wvalid;
+  logic                                          axi_wready;
+  logic       [ AXI_DATA_W-1:0]                  axi_wdata;
+  logic       [ AXI_STRB_W-1:0]                  axi_wstrb;
+  logic                                          axi_wlast;
+  logic                                          axi_bvalid;
+  logic                                          axi_bready;
+  logic       [   AXI_ID_W-1:0]                  axi_bid;
+  logic       [            1:0]                  axi_bresp;
+  logic                                          axi_arvalid;
+  logic                                          axi_arready;
+  logic       [   AXI_ID_W-1:0]                  axi_arid;
+  logic       [ AXI_ADDR_W-1:0]                  axi_araddr;
+  logic       [  AXI_LEN_W-1:0]                  axi_arlen;
+  logic       [            2:0]                  axi_arsize;
+  logic       [            1:0]                  axi_arburst;
+  logic                                          axi_arlock;
+  logic       [  AXI_QOS_W-1:0]                  axi_arqos;
+  logic                                          axi_rvalid;
+  logic                                          axi_rready;
+  logic       [   AXI_ID_W-1:0]                  axi_rid;
+  logic       [ AXI_DATA_W-1:0]                  axi_rdata;
+  logic       [            1:0]                  axi_rresp;
+  logic                                          axi_rlast;
+  logic                                          port_urgent;
+  logic                                          port_rd_valid;
+  rd_access_t                                    port_rd_access;
+  logic                                          port_rd_ready;
+  logic                                          port_wr_valid;
+  wr_access_t                                    port_wr_access;
+  logic                                          port_wr_ready;
+  logic       [     NUM_PC-1:0]                  rr_fill_valid;
+  logic       [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
+  logic                                          port_rr_read_valid;
+  logic       [       PC_W-1:0]                  port_rr_read_pc;
+  logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot;
+  logic       [ AXI_DATA_W-1:0]                  rr_port_read_data;
+  logic                                          port_active;
+
+  sbm_axi_port u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .port_enable       (port_enable),
+      .axi_awvalid       (axi_awvalid),
+      .axi_awready       (axi_awready),
+      .axi_awid          (axi_awid),
+      .axi_awaddr        (axi_awaddr),
+      .axi_awlen         (axi_awlen),
+      .axi_awsize        (axi_awsize),
+      .axi_awburst       (axi_awburst),
+      .axi_awlock        (axi_awlock),
+      .axi_awqos         (axi_awqos),
+      .axi_wvalid        (axi_wvalid),
+      .axi_wready        (axi_wready),
+      .axi_wdata         (axi_wdata),
+      .axi_wstrb         (axi_wstrb),
+      .axi_wlast         (axi_wlast),
+      .axi_bvalid        (axi_bvalid),
+      .axi_bready        (axi_bready),
+      .axi_bid           (axi_bid),
+      .axi_bresp         (axi_bresp),
+      .axi_arvalid       (axi_arvalid),
+      .axi_arready       (axi_arready),
+      .axi_arid          (axi_arid),
+      .axi_araddr        (axi_araddr),
+      .axi_arlen         (axi_arlen),
+      .axi_arsize        (axi_arsize),
+      .axi_arburst       (axi_arburst),
+      .axi_arlock        (axi_arlock),
+      .axi_arqos         (axi_arqos),
+      .axi_rvalid        (axi_rvalid),
+      .axi_rready        (axi_rready),
+      .axi_rid           (axi_rid),
+      .axi_rdata         (axi_rdata),
+      .axi_rresp         (axi_rresp),
+      .axi_rlast         (axi_rlast),
+      .port_urgent       (port_urgent),
+      .port_rd_valid     (port_rd_valid),
+      .port_rd_access    (port_rd_access),
+      .port_rd_ready     (port_rd_ready),
+      .port_wr_valid     (port_wr_valid),
+      .port_wr_access    (port_wr_access),
+      .port_wr_ready     (port_wr_ready),
+      .rr_fill_valid     (rr_fill_valid),
+      .rr_fill_slot      (rr_fill_slot),
+      .port_rr_read_valid(port_rr_read_valid),
+      .port_rr_read_pc   (port_rr_read_pc),
+      .port_rr_read_slot (port_rr_read_slot),
+      .rr_port_read_data (rr_port_read_data),
+      .port_active       (port_active)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 30) $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  // KNOBS
+  int valid_pct;
+  int rd_grant_pct;
+  int wr_grant_pct;
+  int fill_pct;
+  int fill_delay;
+  int rready_pct;
+  int bready_pct;
+  bit fill_pause[NUM_PC];
+  int salt;
+
+  // STIMULUS AND EXPECTATIONS
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } w_item_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  first;
+    logic                  last;
+    int                    burst;
+  } r_expect_t;
+
+  typedef struct {
+    dram_addr_t           addr;
+    logic [AXI_QOS_W-1:0] qos;
+  } rd_expect_t;
+
+  typedef struct {
+    dram_addr_t            addr;
+    logic [AXI_QOS_W-1:0]  qos;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [AXI_DATA_W-1:0] data;
+    int                    burst;
+  } wr_expect_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    int                  burst;
+  } b_expect_t;
+
+  typedef struct {
+    logic [RBUF_SLOT_W-1:0] slot;
+    logic [AXI_DATA_W-1:0]  data;
+    longint                 ready_cycle;
+  } fill_t;
+
+  ax_item_t ar_queue[$];
+  ax_item_t aw_queue[$];
+  w_item_t w_queue[$];
+  r_expect_t r_expect[NUM_IDS][$];
+  rd_expect_t rd_expect[$];
+  wr_expect_t wr_expect[$];
+  b_expect_t b_expect[$];
+  fill_t fill_pending[NUM_PC][$];
+
+  // Per read burst, in AR order: beats, reservations and returns
+  int rd_bursts;
+  int rd_beats[int];
+  int rd_reserved[int];
+  longint rd_reserved_cycle[int];
+  int rd_returned[int];
+  int rd_oldest;
+  int rsv_order[$];
+
+  // Per write burst: beats still to be granted and the cycle of the last grant
+  int wr_bursts;
+  int wr_left[int];
+  longint wr_last_grant[int];
+
+  // Return buffer model
+  logic [AXI_DATA_W-1:0] rb_data[NUM_PC][RBUF_SLOTS];
+  bit rb_busy[NUM_PC][RBUF_SLOTS];
+  bit rb_filled[NUM_PC][RBUF_SLOTS];
+  longint rb_fill_cycle[NUM_PC][RBUF_SLOTS];
+
+  // Throughput counters
+  longint rd_grants;
+  longint wr_grants;
+  longint r_beats;
+  longint rd_first_grant;
+  longint rd_last_grant;
+  longint wr_first_grant;
+  longint wr_last_grant_cycle;
+  longint r_first;
+  longint r_last;
+
+  function automatic void queue_read(input ax_item_t ax);
+    longint unsigned addrs[$];
+    bit slverr;
+    int seq;
+    r_expect_t r;
+    seq = rd_bursts++;
+    slverr = burst_slverr(ax);
+    beat_addresses(ax, addrs);
+    rd_beats[seq] = addrs.size();
+    rd_reserved[seq] = 0;
+    rd_returned[seq] = 0;
+    foreach (addrs[n]) begin
+      r.first = (n == 0);
+      r.last  = (n == addrs.size() - 1);
+      r.burst = seq;
+      if (slverr) begin
+        r.resp = AXI_RESP_SLVERR;
+        r.data = '0;
+      end else if (decode_error(addrs[n])) begin
+        r.resp = AXI_RESP_DECERR;
+        r.data = '0;
+      end else begin
+        r.resp = AXI_RESP_OKAY;
+        r.data = block_data(map_address(cfg.map, addrs[n]), salt);
+        rd_expect.push_back('{addr: map_address(cfg.map, addrs[n]), qos: ax.qos});
+      end
+      r_expect[ax.id].push_back(r);
+      rsv_order.push_back(seq);
+    end
+    ar_queue.push_back(ax);
+  endfunction
+
+  function automatic void queue_write(input ax_item_t ax);
+    longint unsigned addrs[$];
+    bit slverr;
+    bit decerr;
+    int seq;
+    w_item_t w;
+    seq = wr_bursts++;
+    slverr = burst_slverr(ax);
+    decerr = 0;
+    beat_addresses(ax, addrs);
+    wr_left[seq] = 0;
+    wr_last_grant[seq] = -1;
+    foreach (addrs[n]) begin
+      for (int i = 0; i < AXI_DATA_W / 32; i++) w.data[i*32+:32] = $urandom;
+      w.strb = chance(30) ? '1 : AXI_STRB_W'($urandom);
+      w.last = (n == addrs.size() - 1);
+      w_queue.push_back(w);
+      if (!slverr && decode_error(addrs[n])) decerr = 1;
+      if (!slverr && !decode_error(addrs[n])) begin
+        wr_expect.push_back('{addr: map_address(cfg.map, addrs[n]), qos: ax.qos,
+                            strb: w.strb & lane_mask(addrs[n], ax.size), data: w.data, burst: seq
+                            });
+        wr_left[seq]++;
+      end
+    end
+    b_expect.push_back('{id: ax.id,
+                       resp: slverr ? AXI_RESP_SLVERR : (decerr ? AXI_RESP_DECERR : AXI_RESP_OKAY),
+                       burst: seq});
+    aw_queue.push_back(ax);
+  endfunction
+
+  // Legal burst of a random type and size inside one 4 KB page
+  function automatic ax_item_t random_burst(input int id_limit, input int max_len);
+    ax_item_t ax;
+    longint unsigned bytes;
+    longint unsigned page;
+    longint unsigned offset;
+    int kind;
+    ax.id = AXI_ID_W'($urandom_range(id_limit - 1, 0));
+    ax.qos = AXI_QOS_W'($urandom);
+    ax.size = 3'($urandom_range(5, 0));
+    kind = $urandom_range(9, 0);
+    if (kind < 2) ax.burst = AXI_BURST_FIXED;
+    else if (kind < 4) ax.burst = AXI_BURST_WRAP;
+    else ax.burst = AXI_BURST_INCR;
+    if (ax.burst == AXI_BURST_WRAP) begin
+      case ($urandom_range(
+          3, 0
+      ))
+        0: ax.len = 8'd1;
+        1: ax.len = 8'd3;
+        2: ax.len = 8'd7;
+        default: ax.len = 8'd15;
+      endcase
+    end else begin
+      ax.len = 8'($urandom_range(max_len, 0));
+    end
+    bytes = (longint'(ax.len) + 1) << ax.size;
+    if (ax.burst == AXI_BURST_INCR && bytes > 4096) begin
+      ax.len = 8'((4096 >> ax.size) - 1);
+      bytes  = 4096;
+    end
+    page = longint'($urandom_range(32'h3FFF_F, 0)) << 12;
+    if (ax.burst == AXI_BURST_INCR) offset = longint'($urandom_range(int'(4096 - bytes), 0));
+    else offset = longint'($urandom_range(4095, 0));
+    if (ax.burst == AXI_BURST_WRAP) offset = (offset >> ax.size) << ax.size;
+    ax.addr = 32'(page + offset);
+    return ax;
+  endfunction
+
+  function automatic bit traffic_done();
+    if (ar_queue.size() != 0 || aw_queue.size() != 0 || w_queue.size() != 0) return 0;
+    if (rd_expect.size() != 0 || wr_expect.size() != 0 || b_expect.size() != 0) return 0;
+    for (int i = 0; i < NUM_IDS; i++) if (r_expect[i].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic drain(input string name);
+    int waited;
+    waited = 0;
+    while (!traffic_done() && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(traffic_done(), $sformatf("%s: traffic did not drain in %0d cycles", name, DRAIN_LIMIT));
+    repeat (10) @(posedge clk);
+    check(!port_active, $sformatf("%s: port still active when idle", name));
+  endtask
+
+  // AXI MASTER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_arvalid <= 1'b0;
+      axi_awvalid <= 1'b0;
+      axi_wvalid  <= 1'b0;
+      axi_rready  <= 1'b0;
+      axi_bready  <= 1'b0;
+    end else begin
+      if (axi_arvalid && axi_arready) void'(ar_queue.pop_front());
+      if (!axi_arvalid || axi_arready) begin
+        axi_arvalid <= 1'b0;
+        if (ar_queue.size() != 0 && chance(valid_pct)) begin
+          axi_arvalid <= 1'b1;
+          axi_arid    <= ar_queue[0].id;
+          axi_araddr  <= ar_queue[0].addr;
+          axi_arlen   <= ar_queue[0].len;
+          axi_arsize  <= ar_queue[0].size;
+          axi_arburst <= ar_queue[0].burst;
+          axi_arqos   <= ar_queue[0].qos;
+          axi_arlock  <= 1'($urandom);
+        end
+      end
+
+      if (axi_awvalid && axi_awready) void'(aw_queue.pop_front());
+      if (!axi_awvalid || axi_awready) begin
+        axi_awvalid <= 1'b0;
+        if (aw_queue.size() != 0 && chance(valid_pct)) begin
+          axi_awvalid <= 1'b1;
+          axi_awid    <= aw_queue[0].id;
+          axi_awaddr  <= aw_queue[0].addr;
+          axi_awlen   <= aw_queue[0].len;
+          axi_awsize  <= aw_queue[0].size;
+          axi_awburst <= aw_queue[0].burst;
+          axi_awqos   <= aw_queue[0].qos;
+          axi_awlock  <= 1'($urandom);
+        end
+      end
+
+      // W may lead its AW; the port must hold WREADY low until the AW is in
+      if (axi_wvalid && axi_wready) void'(w_queue.pop_front());
+      if (!axi_wvalid || axi_wready) begin
+        axi_wvalid <= 1'b0;
+        if (w_queue.size() != 0 && chance(valid_pct)) begin
+          axi_wvalid <= 1'b1;
+          axi_wdata  <= w_queue[0].data;
+          axi_wstrb  <= w_queue[0].strb;
+          axi_wlast  <= w_queue[0].last;
+        end
+      end
+
+      axi_rready <= chance(rready_pct);
+      axi_bready <= chance(bready_pct);
+    end
+  end
+
+  // ARBITER AND RETURN BUFFER MODEL
+  logic rd_grant_enable;
+  logic wr_grant_enable;
+  logic urgent_q;
+
+  assign port_rd_ready = port_rd_valid && rd_grant_enable;
+  assign port_wr_ready = port_wr_valid && wr_grant_enable;
+
+  always @(posedge clk) begin
+    cycle           <= cycle + 1;
+    rd_grant_enable <= chance(rd_grant_pct);
+    wr_grant_enable <= chance(wr_grant_pct);
+    port_urgent     <= chance(10);
+    urgent_q        <= port_urgent;
+  end
+
+  always @(posedge clk) begin
+    rr_fill_valid <= '0;
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_PC; c++) begin
+        fill_pending[c].delete();
+        for (int s = 0; s < RBUF_SLOTS; s++) begin
+          rb_busy[c][s]   = 0;
+          rb_filled[c][s] = 0;
+        end
+      end
+    end else begin
+      // Read grants
+      if (port_rd_valid && port_rd_ready) begin
+        rd_grants++;
+        if (rd_first_grant < 0) rd_first_grant = cycle;
+        rd_last_grant = cycle;
+        check(port_rd_access.urgent == urgent_q,
+              "read access urgency is not the last cycle's input");
+        if (rd_expect.size() == 0) begin
+          check(0, "read access with none expected");
+        end else begin
+          check(port_rd_access.addr == rd_expect[0].addr, $sformatf(
+                "read access address %h, expected %h", port_rd_access.addr, rd_expect[0].addr));
+          check(port_rd_access.qos == rd_expect[0].qos, "read access QoS");
+          void'(rd_expect.pop_front());
+        end
+        check(!rb_busy[port_rd_access.addr.pc][port_rd_access.slot], $sformatf(
+              "return slot %0d of PC%0d reserved twice", port_rd_access.slot, port_rd_access.addr.pc
+              ));
+        rb_busy[port_rd_access.addr.pc][port_rd_access.slot] = 1;
+        fill_pending[port_rd_access.addr.pc].push_back(
+            '{slot: port_rd_access.slot, data: block_data(port_rd_access.addr, salt),
+            ready_cycle: cycle + 1 + longint'($urandom_range(fill_delay, 0))});
+      end
+
+      // Fills in random order
+      for (int c = 0; c < NUM_PC; c++) begin
+        int ready_idx[$];
+        int pick;
+        ready_idx.delete();
+        for (int i = 0; i < fill_pending[c].size(); i++) begin
+          if (fill_pending[c][i].ready_cycle <= cycle) ready_idx.push_back(i);
+        end
+        if (!fill_pause[c] && ready_idx.size() != 0 && chance(fill_pct)) begin
+          pick = ready_idx[$urandom_range(ready_idx.size()-1, 0)];
+          rr_fill_valid[c] <= 1'b1;
+          rr_fill_slot[c]  <= fill_pending[c][pick].slot;
+          rb_data[c][fill_pending[c][pick].slot] = fill_pending[c][pick].data;
+          rb_filled[c][fill_pending[c][pick].slot] = 1;
+          rb_fill_cycle[c][fill_pending[c][pick].slot] = cycle + 1;
+          fill_pending[c].delete(pick);
+        end
+      end
+
+      // Port read, data one cycle later
+      rr_port_read_data <= {8{$urandom}};
+      if (port_rr_read_valid) begin
+        check(
+            rb_filled[port_rr_read_pc][port_rr_read_slot] &&
+              rb_fill_cycle[port_rr_read_pc][port_rr_read_slot] < cycle,
+            $sformatf("read of PC%0d slot %0d before its fill", port_rr_read_pc, port_rr_read_slot
+            ));
+        rr_port_read_data <= rb_data[port_rr_read_pc][port_rr_read_slot];
+        rb_busy[port_rr_read_pc][port_rr_read_slot]   = 0;
+        rb_filled[port_rr_read_pc][port_rr_read_slot] = 0;
+      end
+    end
+  end
+
+  // RESPONSE CHECKS
+  int reserve_index;
+  int overtakes;  // bursts that started on R ahead of an older burst of another ID
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Reservations follow AR beat order
+      if (u_dut.rsv) begin
+        if (rsv_order.size() == 0) begin
+          check(0, "slot reserved for a beat that was never requested");
+        end else begin
+          reserve_index = rsv_order.pop_front();
+          rd_reserved[reserve_index]++;
+          if (rd_reserved[reserve_index] == rd_beats[reserve_index])
+            rd_reserved_cycle[reserve_index] = cycle;
+        end
+      end
+
+      // Write grants
+      if (port_wr_valid && port_wr_ready) begin
+        wr_grants++;
+        if (wr_first_grant < 0) wr_first_grant = cycle;
+        wr_last_grant_cycle = cycle;
+        if (wr_expect.size() == 0) begin
+          check(0, "write access with none expected");
+        end else begin
+          check(port_wr_access.addr == wr_expect[0].addr, $sformatf(
+                "write access address %h, expected %h", port_wr_access.addr, wr_expect[0].addr));
+          check(port_wr_access.qos == wr_expect[0].qos, "write access QoS");
+          check(port_wr_access.strb == wr_expect[0].strb, $sformatf(
+                "write strobes %h, expected %h", port_wr_access.strb, wr_expect[0].strb));
+          check(port_wr_access.data == wr_expect[0].data, "write data");
+          wr_left[wr_expect[0].burst]--;
+          wr_last_grant[wr_expect[0].burst] = cycle;
+          void'(wr_expect.pop_front());
+        end
+      end
+
+      // B in AW order, after every beat was granted
+      if (axi_bvalid && axi_bready) begin
+        if (b_expect.size() == 0) begin
+          check(0, "B with no burst outstanding");
+        end else begin
+          check(axi_bid == b_expect[0].id, $sformatf(
+                "BID %0d, expected %0d", axi_bid, b_expect[0].id));
+          check(axi_bresp == b_expect[0].resp, $sformatf(
+                "BRESP %0d, expected %0d for burst %0d",
+                axi_bresp,
+                b_expect[0].resp,
+                b_expect[0].burst
+                ));
+          check(wr_left[b_expect[0].burst] == 0, "B before every beat was granted");
+          check(wr_last_grant[b_expect[0].burst] < cycle, "B in the cycle of the last grant");
+          void'(b_expect.pop_front());
+        end
+      end
+
+      // R per ID in AR order
+      if (axi_rvalid && axi_rready) begin
+        r_beats++;
+        if (r_first < 0) r_first = cycle;
+        r_last = cycle;
+        if (r_expect[axi_rid].size() == 0) begin
+          check(0, $sformatf("R beat of ID %0d with none expected", axi_rid));
+        end else begin
+          r_expect_t e;
+          e = r_expect[axi_rid].pop_front();
+          check(axi_rresp == e.resp, $sformatf(
+                "RRESP %0d, expected %0d (ID %0d burst %0d)", axi_rresp, e.resp, axi_rid, e.burst));
+          check(axi_rdata == e.data, $sformatf("RDATA of ID %0d burst %0d", axi_rid, e.burst));
+          check(axi_rlast == e.last, $sformatf("RLAST of ID %0d burst %0d", axi_rid, e.burst));
+          // A burst starts only once every beat holds a slot, or as the oldest burst.
+          // The pick comes a cycle after the last reservation and three cycles before R.
+          if (e.first) begin
+            if (e.burst != rd_oldest) overtakes++;
+            check(e.burst == rd_oldest || (rd_reserved_cycle.exists(e.burst
+                  ) && rd_reserved_cycle[e.burst] + 4 <= cycle), $sformatf(
+                  "burst %0d started before it was fully reserved", e.burst));
+          end
+          rd_returned[e.burst]++;
+          while (rd_returned.exists(
+              rd_oldest
+          ) && rd_returned[rd_oldest] == rd_beats[rd_oldest]) begin
+            rd_oldest++;
+          end
+        end
+      end
+    end
+  end
+
+  // TEST PHASES
+  task automatic set_knobs(input int valid, input int grant, input int fill, input int delay,
+                           input int ready);
+    valid_pct    = valid;
+    rd_grant_pct = grant;
+    wr_grant_pct = grant;
+    fill_pct     = fill;
+    fill_delay   = delay;
+    rready_pct   = ready;
+    bready_pct   = ready;
+  endtask
+
+  // Reset with every ready checked low; the next accesses are queued before release
+  task automatic reset_dut(input ax_item_t first_access);
+    @(negedge clk);
+    rst_n = 1'b0;
+    port_enable = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      check(!axi_arready && !axi_awready && !axi_wready, "ready during reset");
+    end
+    ar_queue.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    rd_expect.delete();
+    wr_expect.delete();
+    b_expect.delete();
+    rsv_order.delete();
+    for (int i = 0; i < NUM_IDS; i++) r_expect[i].delete();
+    rd_oldest = rd_bursts;
+    queue_read(first_access);
+    queue_write(first_access);
+    @(negedge clk);
+    rst_n = 1'b1;
+    port_enable = 1'b1;
+  endtask
+
+  task automatic enable_phase();
+    int accepted;
+    ax_item_t ax;
+    // Valids high with the port disabled: nothing may be accepted
+    ax = random_burst(4, 3);
+    queue_read(ax);
+    queue_write(random_burst(4, 3));
+    accepted = 0;
+    repeat (40) begin
+      @(posedge clk);
+      if ((axi_arvalid && axi_arready) || (axi_awvalid && axi_awready) || (axi_wvalid && axi_wready))
+        accepted++;
+    end
+    check(accepted == 0, "transfer accepted while the port was disabled");
+    check(axi_arvalid && axi_awvalid,
+          "master did not present requests while the port was disabled");
+    @(negedge clk);
+    port_enable = 1'b1;
+    drain("enable");
+  endtask
+
+  task automatic every_burst_phase();
+    ax_item_t ax;
+    // Every type, size and a spread of lengths, reads and writes
+    for (int burst = 0; burst < 3; burst++) begin
+      for (int size = 0; size <= 5; size++) begin
+        for (int n = 0; n < 6; n++) begin
+          ax = random_burst(16, 20);
+          ax.size = 3'(size);
+          ax.burst = 2'(burst);
+          if (2'(burst) == AXI_BURST_WRAP) begin
+            ax.len  = 8'((2 << (n % 4)) - 1);
+            ax.addr = (ax.addr >> size) << size;
+          end else begin
+            ax.len  = 8'(n * 3);
+            ax.addr = {ax.addr[31:12], 12'h000} + 32'($urandom_range(2047, 0));
+          end
+          queue_read(ax);
+          queue_write(ax);
+        end
+      end
+    end
+    drain("every burst");
+  endtask
+
+  task automatic error_phase();
+    ax_item_t ax;
+    for (int n = 0; n < 120; n++) begin
+      ax = random_burst(8, 10);
+      case ($urandom_range(
+          5, 0
+      ))
+        0: ax.size = 3'($urandom_range(7, 6));
+        1: begin
+          ax.burst = AXI_BURST_WRAP;
+          ax.len   = chance(50) ? 8'd0 : 8'(2 + 2 * $urandom_range(6, 0));
+        end
+        2: ax.burst = 2'b11;
+        3: ax.addr[31:30] = 2'($urandom_range(3, 1));
+        default: ;
+      endcase
+      queue_read(ax);
+      queue_write(ax);
+    end
+    // INCR bursts running across the 1 GB boundary: only the upper beats fail
+    for (int n = 0; n < 4; n++) begin
+      ax = random_burst(8, 10);
+      ax.burst = AXI_BURST_INCR;
+      ax.size = 3'd5;
+      ax.len = 8'd7;
+      ax.addr = 32'h4000_0000 - 32'(32 * (n + 1));
+      queue_read(ax);
+      queue_write(ax);
+    end
+    drain("errors");
+  endtask
+
+  task automatic random_phase(input int bursts, input int id_limit);
+    for (int n = 0; n < bursts; n++) begin
+      if (chance(60)) queue_read(random_burst(id_limit, 15));
+      if (chance(50)) queue_write(random_burst(id_limit, 15));
+      if (chance(20)) @(posedge clk);
+    end
+    drain("random");
+  endtask
+
+  // One PC partition full of other IDs' beats, then a burst across both PCs
+  task automatic start_rule_phase();
+    ax_item_t ax;
+    fill_pause[0] = 1;
+    for (int n = 0; n < RBUF_SLOTS; n++) begin
+      ax.id = AXI_ID_W'(1 + (n % 20));
+      ax.qos = '0;
+      ax.size = 3'd5;
+      ax.burst = AXI_BURST_INCR;
+      ax.len = 8'd0;
+      ax.addr = 32'($urandom_range(32'h0FF_FFFF, 0)) << 6;  // even block: PC0 in the default map
+      queue_read(ax);
+    end
+    ax.id   = 0;
+    ax.len  = 8'd7;
+    ax.addr = (32'($urandom_range(32'h0FF_FFFF, 0)) << 6) | 32'h20;  // starts on PC1
+    queue_read(ax);
+    repeat (400) @(posedge clk);
+    check(r_expect[0].size() == 8, "burst across both PCs returned while PC0 was full");
+    fill_pause[0] = 0;
+    drain("start rule");
+  endtask
+
+  // Narrow bursts of more beats than a partition holds
+  task automatic long_narrow_phase();
+    ax_item_t ax;
+    for (int n = 0; n < 6; n++) begin
+      queue_read(random_burst(8, 3));
+      ax.id = AXI_ID_W'(n);
+      ax.qos = 4'(n);
+      ax.size = 3'(n % 2);
+      ax.burst = AXI_BURST_INCR;
+      ax.len = 8'(255 - n * 20);
+      ax.addr = 32'($urandom_range(32'h3FFF_F, 0)) << 12;
+      queue_read(ax);
+      queue_write(ax);
+    end
+    drain("long narrow");
+  endtask
+
+  // Long bursts started alone while their own reservations trail behind R
+  task automatic trailing_phase();
+    ax_item_t ax;
+    for (int n = 0; n < 4; n++) begin
+      ax.id = AXI_ID_W'(n + 10);
+      ax.qos = '0;
+      ax.size = 3'(n % 3);
+      ax.burst = AXI_BURST_INCR;
+      ax.len = 8'(200 + n);
+      ax.addr = 32'($urandom_range(32'h3FFF_F, 0)) << 12;
+      queue_read(ax);
+    end
+    drain("trailing");
+  endtask
+
+  // Full-rate traffic: one access per cycle in each direction and no R bubble
+  task automatic throughput_phase(input int len);
+    ax_item_t ax;
+    real rd_rate;
+    real wr_rate;
+    real r_rate;
+    rd_grants = 0;
+    wr_grants = 0;
+    r_beats = 0;
+    rd_first_grant = -1;
+    wr_first_grant = -1;
+    r_first = -1;
+    for (int n = 0; n < 400 / (len + 1); n++) begin
+      ax.id = AXI_ID_W'(n % 4);
+      ax.qos = '0;
+      ax.size = 3'd5;
+      ax.burst = AXI_BURST_INCR;
+      ax.len = 8'(len);
+      ax.addr = 32'($urandom_range(32'h3FFF_F, 0)) << 12;
+      queue_read(ax);
+      queue_write(ax);
+    end
+    drain("throughput");
+    rd_rate = real'(rd_grants) / real'(rd_last_grant - rd_first_grant + 1);
+    wr_rate = real'(wr_grants) / real'(wr_last_grant_cycle - wr_first_grant + 1);
+    r_rate  = real'(r_beats) / real'(r_last - r_first + 1);
+    $display("throughput len %0d: read %.3f, write %.3f, R %.3f per cycle", len + 1, rd_rate,
+             wr_rate, r_rate);
+    check(rd_rate > 0.97, $sformatf("read accesses at %.3f per cycle", rd_rate));
+    check(wr_rate > 0.97, $sformatf("write accesses at %.3f per cycle", wr_rate));
+    check(r_rate > 0.95, $sformatf("R beats at %.3f per cycle", r_rate));
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after reset
+  task automatic reset_phase();
+    ax_item_t ax;
+    for (int n = 0; n < 40; n++) begin
+      queue_read(random_burst(8, 15));
+      queue_write(random_burst(8, 15));
+    end
+    repeat (150) @(posedge clk);
+    valid_pct = 100;
+    ax = random_burst(8, 3);
+    reset_dut(ax);
+    repeat (2) @(posedge clk);
+    check(axi_arvalid && axi_arready && axi_awvalid && axi_awready,
+          "access in the first cycle after reset not accepted");
+    drain("after reset");
+  endtask
+
+  int seed;
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    cycle  = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    salt = seed;
+    rd_bursts = 0;
+    wr_bursts = 0;
+    rd_oldest = 0;
+    overtakes = 0;
+    rd_first_grant = -1;
+    wr_first_grant = -1;
+    r_first = -1;
+    fill_pause[0] = 0;
+    fill_pause[1] = 0;
+    cfg = '0;
+    cfg.map = ADDR_MAP_DEFAULT;
+    set_knobs(70, 70, 50, 30, 70);
+    rst_n = 1'b0;
+    port_enable = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    enable_phase();
+    every_burst_phase();
+    error_phase();
+    set_knobs(90, 40, 30, 60, 30);
+    random_phase(300, 64);
+    set_knobs(100, 100, 100, 5, 50);
+    random_phase(300, 3);
+    set_knobs(80, 80, 60, 20, 80);
+    start_rule_phase();
+    long_narrow_phase();
+    set_knobs(100, 20, 100, 0, 100);
+    trailing_phase();
+    set_knobs(100, 100, 100, 0, 100);
+    throughput_phase(15);
+    throughput_phase(0);
+
+    // A random map with the bank hash
+    cfg.map = random_map();
+    salt = seed + 7;
+    set_knobs(80, 60, 50, 40, 60);
+    random_phase(300, 16);
+    reset_phase();
+
+    check(overtakes > 100, $sformatf("only %0d bursts overtook an older burst", overtakes));
+    $display("axi_port: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "axi_port failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,244 @@
+// Checker of one AXI port: handshakes, burst framing, B and R order, return slots.
+// The assertions sample rst_n as their disable, which lint reports against the asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
+module sbm_axi_port_chk
+  import sbm_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */  // a checker reads only the fields it checks
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                port_enable,
+    input logic                                                axi_awvalid,
+    input logic                                                axi_awready,
+    input logic       [         AXI_ID_W-1:0]                  axi_awid,
+    input logic       [       AXI_ADDR_W-1:0]                  axi_awaddr,
+    input logic       [        AXI_LEN_W-1:0]                  axi_awlen,
+    input logic       [                  2:0]                  axi_awsize,
+    input logic       [                  1:0]                  axi_awburst,
+    input logic       [        AXI_QOS_W-1:0]                  axi_awqos,
+    input logic                                                axi_wvalid,
+    input logic                                                axi_wready,
+    input logic       [       AXI_DATA_W-1:0]                  axi_wdata,
+    input logic       [       AXI_STRB_W-1:0]                  axi_wstrb,
+    input logic                                                axi_wlast,
+    input logic                                                axi_bvalid,
+    input logic                                                axi_bready,
+    input logic       [         AXI_ID_W-1:0]                  axi_bid,
+    input logic       [                  1:0]                  axi_bresp,
+    input logic                                                axi_arvalid,
+    input logic                                                axi_arready,
+    input logic       [         AXI_ID_W-1:0]                  axi_arid,
+    input logic       [       AXI_ADDR_W-1:0]                  axi_araddr,
+    input logic       [        AXI_LEN_W-1:0]                  axi_arlen,
+    input logic       [                  2:0]                  axi_arsize,
+    input logic       [                  1:0]                  axi_arburst,
+    input logic       [        AXI_QOS_W-1:0]                  axi_arqos,
+    input logic                                                axi_rvalid,
+    input logic                                                axi_rready,
+    input logic       [         AXI_ID_W-1:0]                  axi_rid,
+    input logic       [       AXI_DATA_W-1:0]                  axi_rdata,
+    input logic       [                  1:0]                  axi_rresp,
+    input logic                                                axi_rlast,
+    input logic                                                port_rd_valid,
+    input rd_access_t                                          port_rd_access,
+    input logic                                                port_rd_ready,
+    input logic                                                port_wr_valid,
+    input wr_access_t                                          port_wr_access,
+    input logic                                                port_wr_ready,
+    input logic       [           NUM_PC-1:0]                  rr_fill_valid,
+    input logic       [           NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
+    input logic                                                port_rr_read_valid,
+    input logic       [             PC_W-1:0]                  port_rr_read_pc,
+    input logic       [      RBUF_SLOT_W-1:0]                  port_rr_read_slot,
+    // internal
+    input logic       [NUM_PC*RBUF_SLOTS-1:0]                  free_q,
+    input logic       [NUM_PC*RBUF_SLOTS-1:0]                  filled_q,
+    input logic                                                rsv,
+    input logic       [ PC_W+RBUF_SLOT_W-1:0]                  rsv_beat,
+    input logic                                                wr_pop,
+    input logic       [                  1:0]                  ax_fifo_busy,
+    input logic       [                  1:0]                  split_valid,
+    input logic       [                  1:0]                  beat_valid_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // READY WHILE DISABLED
+  a_ready_low_disabled :
+  assert property (!port_enable |-> !axi_arready && !axi_awready && !axi_wready)
+  else $error("axi_port: ready while the port is disabled");
+
+  // MASTER HANDSHAKES
+  a_aw_held :
+  assert property (axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
+      {axi_awid, axi_awaddr, axi_awlen, axi_awsize, axi_awburst, axi_awqos}
+  ))
+  else $error("axi_port: AW dropped or changed before AWREADY");
+
+  a_ar_held :
+  assert property (axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+      {axi_arid, axi_araddr, axi_arlen, axi_arsize, axi_arburst, axi_arqos}
+  ))
+  else $error("axi_port: AR dropped or changed before ARREADY");
+
+  a_w_held :
+  assert property (axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
+      {axi_wdata, axi_wstrb, axi_wlast}
+  ))
+  else $error("axi_port: W dropped or changed before WREADY");
+
+  // SLAVE HANDSHAKES
+  a_b_held :
+  assert property (axi_bvalid && !axi_bready |=> axi_bvalid && $stable({axi_bid, axi_bresp}))
+  else $error("axi_port: B dropped or changed before BREADY");
+
+  a_r_held :
+  assert property (axi_rvalid && !axi_rready |=> axi_rvalid && $stable(
+      {axi_rid, axi_rdata, axi_rresp, axi_rlast}
+  ))
+  else $error("axi_port: R dropped or changed before RREADY");
+
+  // ACCESSES TO THE ARBITERS
+  a_rd_access_held :
+  assert property (port_rd_valid && !port_rd_ready |=> port_rd_valid && $stable(
+      {port_rd_access.addr, port_rd_access.slot, port_rd_access.qos}
+  ))
+  else $error("axi_port: read access dropped or changed before its grant");
+
+  a_wr_access_held :
+  assert property (port_wr_valid && !port_wr_ready |=> port_wr_valid && $stable(
+      {port_wr_access.addr, port_wr_access.qos, port_wr_access.strb, port_wr_access.data}
+  ))
+  else $error("axi_port: write access dropped or changed before its grant");
+
+  // RETURN SLOTS
+  a_reserve_free :
+  assert property (rsv |-> free_q[rsv_beat])
+  else $error("axi_port: slot %0d reserved twice", rsv_beat);
+
+  a_fill_reserved :
+  assert property (rr_fill_valid[0] |-> !free_q[{1'b0, rr_fill_slot[0]}] &&
+                   !filled_q[{1'b0, rr_fill_slot[0]}])
+  else $error("axi_port: fill of PC0 slot %0d not awaiting data", rr_fill_slot[0]);
+
+  a_fill_reserved_pc1 :
+  assert property (rr_fill_valid[1] |-> !free_q[{1'b1, rr_fill_slot[1]}] &&
+                   !filled_q[{1'b1, rr_fill_slot[1]}])
+  else $error("axi_port: fill of PC1 slot %0d not awaiting data", rr_fill_slot[1]);
+
+  a_read_reserved :
+  assert property (port_rr_read_valid |-> !free_q[{port_rr_read_pc, port_rr_read_slot}])
+  else $error("axi_port: return buffer read of a free slot");
+
+  // A read access reaches its arbiter no earlier than four cycles after AR, and B
+  // follows the grant of the last beat by at least one cycle (checked below). A read
+  // accepted in or after the B handshake cycle is therefore inserted at least four
+  // cycles after the write, and its read-after-write lookup sees it.
+  a_read_path_depth :
+  assert property (!ax_fifo_busy[0] && !split_valid[0] && !beat_valid_q[0] |=> !rsv ##1 !rsv)
+  else $error("axi_port: read access reserved too soon after AR");
+
+  // BURST FRAMING MODEL
+  int unsigned aw_len_q[$];
+  int unsigned w_beat_count;
+  int unsigned wr_len_q[$];
+  int unsigned wr_beat_count;
+  int unsigned bursts_done;
+  int unsigned b_count;
+  int unsigned ar_len_q[NUM_IDS][$];
+  int unsigned r_beat_count[NUM_IDS];
+  logic r_in_burst;
+  logic [AXI_ID_W-1:0] r_burst_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_len_q.delete();
+      wr_len_q.delete();
+      w_beat_count  <= 0;
+      wr_beat_count <= 0;
+      bursts_done   <= 0;
+      b_count       <= 0;
+      r_in_burst    <= 1'b0;
+      r_burst_id    <= '0;
+      for (int i = 0; i < NUM_IDS; i++) begin
+        ar_len_q[i].delete();
+        r_beat_count[i] <= 0;
+      end
+    end else begin
+      if (axi_awvalid && axi_awready) begin
+        aw_len_q.push_back(int'(axi_awlen));
+        wr_len_q.push_back(int'(axi_awlen));
+      end
+
+      // WLAST on the beat that AWLEN gives
+      if (axi_wvalid && axi_wready) begin
+        if (aw_len_q.size() == 0) begin
+          $error("axi_port: W beat accepted before its AW");
+        end else begin
+          if (axi_wlast != (w_beat_count == aw_len_q[0])) begin
+            $error("axi_port: WLAST %0b on beat %0d of a %0d-beat burst", axi_wlast, w_beat_count,
+                   aw_len_q[0] + 1);
+          end
+          if (w_beat_count == aw_len_q[0]) begin
+            void'(aw_len_q.pop_front());
+            w_beat_count <= 0;
+          end else begin
+            w_beat_count <= w_beat_count + 1;
+          end
+        end
+      end
+
+      // Beats leaving the write pipeline, granted or absorbed
+      if (wr_pop && (wr_len_q.size() != 0)) begin
+        if (wr_beat_count == wr_len_q[0]) begin
+          void'(wr_len_q.pop_front());
+          wr_beat_count <= 0;
+          bursts_done   <= bursts_done + 1;
+        end else begin
+          wr_beat_count <= wr_beat_count + 1;
+        end
+      end
+
+      if (axi_bvalid && axi_bready) b_count <= b_count + 1;
+
+      if (axi_arvalid && axi_arready) ar_len_q[axi_arid].push_back(int'(axi_arlen));
+
+      // R per ID in AR order, no interleaving
+      if (axi_rvalid && axi_rready) begin
+        if (r_in_burst && (axi_rid != r_burst_id)) begin
+          $error("axi_port: R of ID %0d interleaved into a burst of ID %0d", axi_rid, r_burst_id);
+        end
+        if (ar_len_q[axi_rid].size() == 0) begin
+          $error("axi_port: R beat of ID %0d with no burst outstanding", axi_rid);
+        end else begin
+          if (axi_rlast != (r_beat_count[axi_rid] == ar_len_q[axi_rid][0])) begin
+            $error("axi_port: RLAST %0b on beat %0d of a %0d-beat burst of ID %0d", axi_rlast,
+                   r_beat_count[axi_rid], ar_len_q[axi_rid][0] + 1, axi_rid);
+          end
+          if (axi_rlast) begin
+            void'(ar_len_q[axi_rid].pop_front());
+            r_beat_count[axi_rid] <= 0;
+          end else begin
+            r_beat_count[axi_rid] <= r_beat_count[axi_rid] + 1;
+          end
+        end
+        r_in_burst <= !axi_rlast;
+        r_burst_id <= axi_rid;
+      end
+    end
+  end
+
+  // B only for bursts whose every beat left the pipeline in an earlier cycle
+  a_b_after_beats :
+  assert property (axi_bvalid |-> b_count < bursts_done)
+  else $error("axi_port: B before every beat of its burst was granted");
+
+endmodule
+
+bind sbm_axi_port sbm_axi_port_chk u_axi_port_chk (.*);
