@@ -1,0 +1,574 @@
+#include "harness.h"
+
+#include <cstdio>
+#include <cstring>
+#include <map>
+#include <set>
+
+#include "Vsbm_top.h"
+#include "regs.h"
+#include "signal.h"
+#include "verilated.h"
+#ifdef SBM_TRACE
+#include "verilated_vcd_c.h"
+#endif
+
+namespace sbm {
+
+// TEST REGISTRY
+
+namespace {
+std::map<std::string, TestFactory>& registry() {
+  static std::map<std::string, TestFactory> tests;
+  return tests;
+}
+
+std::set<std::string>& duplicates() {
+  static std::set<std::string> names;
+  return names;
+}
+
+constexpr unsigned kIdWidth = 6;
+constexpr unsigned kLenWidth = 8;
+}  // namespace
+
+bool TestRegistry::add(const std::string& name, TestFactory factory) {
+  if (!registry().emplace(name, std::move(factory)).second) duplicates().insert(name);
+  return true;
+}
+
+// A name registered twice runs neither test, so the clash cannot go unnoticed
+std::unique_ptr<Test> TestRegistry::create(const std::string& name) {
+  if (duplicates().count(name)) {
+    fprintf(stderr, "test '%s' is registered more than once\n", name.c_str());
+    return nullptr;
+  }
+  auto found = registry().find(name);
+  return found == registry().end() ? nullptr : found->second();
+}
+
+std::vector<std::string> TestRegistry::names() {
+  std::vector<std::string> names;
+  for (const auto& entry : registry()) names.push_back(entry.first);
+  return names;
+}
+
+void Test::start(Harness& h) { h.init(); }
+
+// CONSTRUCTION
+
+Harness::Harness(uint64_t seed, const std::string& test_name, int argc, char** argv)
+    : seed_(seed), test_name_(test_name), rng_(seed * 0x9e3779b97f4a7c15ull + 1) {
+  for (int index = 1; index < argc; index++) args_.emplace_back(argv[index]);
+  timing_ = Timing::defaults();
+  refresh_ = RefreshConfig::defaults();
+  init_table_ = default_init_table();
+
+  // Random initial state of every flop and memory, seeded per run
+  context_ = std::make_unique<VerilatedContext>();
+  context_->randReset(2);
+  context_->randSeed(int(seed % 0x7fffffff) + 1);
+  context_->commandArgs(argc, argv);
+  context_->fatalOnError(false);   // an assertion ends the test through the harness, with a verdict
+  top_ = std::make_unique<Vsbm_top>(context_.get(), "top");
+
+#ifdef SBM_TRACE
+  if (has_plusarg("trace")) {
+    context_->traceEverOn(true);
+    trace_ = new VerilatedVcdC;
+    top_->trace(trace_, 99);
+    std::string file = plusarg("trace");
+    if (file.empty()) file = "build/" + test_name + ".vcd";
+    trace_->open(file.c_str());
+    std::string start = plusarg("trace_start");
+    std::string stop = plusarg("trace_stop");
+    trace_start_ = start.empty() ? 0 : std::stoull(start);
+    trace_stop_ = stop.empty() ? ~uint64_t(0) : std::stoull(stop);
+  }
+#endif
+
+  for (int port = 0; port < kNumPorts; port++) masters_.push_back(std::make_unique<AxiMaster>(*this, port));
+  apb_ = std::make_unique<ApbMaster>();
+  dram_ = std::make_unique<DramModel>(seed);
+  dram_->configure(timing_, refresh_, init_table_);
+  if (has_plusarg("phy_delay")) dram_->set_read_delay(std::stoi(plusarg("phy_delay")));
+  dram_->set_reporter([this](const std::string& text) { error("%s", text.c_str()); });
+  bool command_log = has_plusarg("dfi_log");
+  dram_->set_command_hook([this, command_log](const DramCommand& command) {
+    if (command_log) {
+      printf("DFI cycle %llu CK %llu PC%d %s bank %d row %d col %d%s\n", (unsigned long long)command.cycle,
+             (unsigned long long)command.ck, command.pc, dram_op_name(command.op), command.bank, command.row,
+             command.col, command.ap ? " ap" : "");
+    }
+    for (Listener* listener : listeners_) listener->on_dram_cmd(command);
+  });
+  dram_->set_data_hook([this](uint64_t cycle, int pc, int bank, int row, int col, bool write,
+                              const Block& data, uint32_t mask) {
+    for (Listener* listener : listeners_) listener->on_dram_data(cycle, pc, bank, row, col, write, data, mask);
+  });
+
+  // Power-on: every flop holds a random value until rst_n falls in the first reset
+  budget_end_ = ~uint64_t(0);
+  top_->clk = 0;
+  top_->rst_n = 1;
+  top_->eval();
+}
+
+Harness::~Harness() {
+#ifdef SBM_TRACE
+  if (trace_) {
+    trace_->close();
+    delete trace_;
+  }
+#endif
+  if (top_) top_->final();
+}
+
+// SUPPORT
+
+bool Harness::chance(double probability) {
+  if (probability >= 1.0) return true;
+  if (probability <= 0.0) return false;
+  return double(rng_() >> 11) * (1.0 / 9007199254740992.0) < probability;
+}
+
+std::string Harness::plusarg(const std::string& name) const {
+  std::string prefix = "+" + name + "=";
+  for (const auto& arg : args_) {
+    if (arg.compare(0, prefix.size(), prefix) == 0) return arg.substr(prefix.size());
+  }
+  return "";
+}
+
+bool Harness::has_plusarg(const std::string& name) const {
+  std::string plain = "+" + name;
+  std::string prefix = plain + "=";
+  for (const auto& arg : args_) {
+    if (arg == plain || arg.compare(0, prefix.size(), prefix) == 0) return true;
+  }
+  return false;
+}
+
+void Harness::error(const char* format, ...) {
+  char buffer[1024];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(buffer, sizeof buffer, format, args);
+  va_end(args);
+  errors_++;
+  if (errors_ <= error_limit_) printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, buffer);
+  if (errors_ == error_limit_) throw TestAbort{"error limit reached"};
+}
+
+void Harness::note(const char* format, ...) {
+  char buffer[1024];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(buffer, sizeof buffer, format, args);
+  va_end(args);
+  printf("NOTE cycle %llu: %s\n", (unsigned long long)cycle_, buffer);
+}
+
+void Harness::set_budget(uint64_t cycles) { budget_end_ = cycle_ + cycles; }
+
+bool Harness::all_masters_idle() const {
+  for (const auto& master : masters_) {
+    if (!master->idle()) return false;
+  }
+  return true;
+}
+
+bool Harness::wait_until(const std::function<bool()>& condition, uint64_t max_cycles) {
+  uint64_t end = cycle_ + max_cycles;
+  while (!condition()) {
+    if (cycle_ >= end) return false;
+    step();
+  }
+  return true;
+}
+
+bool Harness::wait_idle(uint64_t max_cycles) {
+  return wait_until([this] { return all_masters_idle() && !dram_->data_in_flight(); }, max_cycles);
+}
+
+// INPUTS
+
+void Harness::drive_reset_inputs() {
+  Vsbm_top& top = *top_;
+  auto random32 = [this] { return uint32_t(rng_()); };
+  top.init_auto_start = rng_() & 1;
+  top.axi_awvalid = random32();
+  top.axi_wvalid = random32();
+  top.axi_arvalid = random32();
+  top.axi_bready = random32();
+  top.axi_rready = random32();
+  top.axi_awid = random32();
+  top.axi_arid = random32();
+  top.axi_awlen = random32();
+  top.axi_arlen = random32();
+  top.axi_awsize = random32();
+  top.axi_arsize = random32();
+  top.axi_awburst = random32();
+  top.axi_arburst = random32();
+  top.axi_awlock = random32();
+  top.axi_arlock = random32();
+  top.axi_awqos = random32();
+  top.axi_arqos = random32();
+  top.axi_wlast = random32();
+  for (int word = 0; word < 4; word++) {
+    top.axi_awaddr[word] = random32();
+    top.axi_araddr[word] = random32();
+    top.axi_wstrb[word] = random32();
+  }
+  for (int word = 0; word < 32; word++) {
+    top.axi_wdata[word] = random32();
+    top.dfi_rddata[word] = random32();
+  }
+  top.port_urgent = random32();
+  top.apb_psel = rng_() & 1;
+  top.apb_penable = rng_() & 1;
+  top.apb_pwrite = rng_() & 1;
+  top.apb_paddr = random32();
+  top.apb_pwdata = random32();
+  top.apb_pstrb = random32();
+  top.dfi_init_complete = rng_() & 1;
+  top.dfi_rddata_valid = random32();
+}
+
+void Harness::drive_inputs() {
+  Vsbm_top& top = *top_;
+  top.init_auto_start = init_auto_start_;
+  top.port_urgent = port_urgent_;
+
+  for (int port = 0; port < kNumPorts; port++) {
+    AxiPortIn in;
+    if (!in_reset_) masters_[port]->drive(in);
+    unsigned bit = unsigned(port);
+    set_field(top.axi_awvalid, bit, 1, in.awvalid);
+    set_field(top.axi_awid, bit * kIdWidth, kIdWidth, in.aw.id);
+    set_field(top.axi_awaddr, bit * 32, 32, in.aw.addr);
+    set_field(top.axi_awlen, bit * kLenWidth, kLenWidth, in.aw.len);
+    set_field(top.axi_awsize, bit * 3, 3, in.aw.size);
+    set_field(top.axi_awburst, bit * 2, 2, in.aw.burst);
+    set_field(top.axi_awlock, bit, 1, in.aw.lock);
+    set_field(top.axi_awqos, bit * 4, 4, in.aw.qos);
+    set_field(top.axi_wvalid, bit, 1, in.wvalid);
+    for (int byte = 0; byte < kBlockBytes; byte++) set_byte(top.axi_wdata, bit * 256 + byte * 8, in.wdata[byte]);
+    set_field(top.axi_wstrb, bit * 32, 32, in.wstrb);
+    set_field(top.axi_wlast, bit, 1, in.wlast);
+    set_field(top.axi_bready, bit, 1, in.bready);
+    set_field(top.axi_arvalid, bit, 1, in.arvalid);
+    set_field(top.axi_arid, bit * kIdWidth, kIdWidth, in.ar.id);
+    set_field(top.axi_araddr, bit * 32, 32, in.ar.addr);
+    set_field(top.axi_arlen, bit * kLenWidth, kLenWidth, in.ar.len);
+    set_field(top.axi_arsize, bit * 3, 3, in.ar.size);
+    set_field(top.axi_arburst, bit * 2, 2, in.ar.burst);
+    set_field(top.axi_arlock, bit, 1, in.ar.lock);
+    set_field(top.axi_arqos, bit * 4, 4, in.ar.qos);
+    set_field(top.axi_rready, bit, 1, in.rready);
+  }
+
+  ApbIn apb;
+  if (!in_reset_) apb_->drive(apb);
+  top.apb_psel = apb.psel;
+  top.apb_penable = apb.penable;
+  top.apb_pwrite = apb.pwrite;
+  top.apb_paddr = apb.paddr & 0xfff;
+  top.apb_pwdata = apb.pwdata;
+  top.apb_pstrb = apb.pstrb;
+}
+
+// OUTPUTS
+
+void Harness::check_reset_outputs() {
+  Vsbm_top& top = *top_;
+  auto expect_zero = [this](const char* name, uint64_t value) {
+    if (value) error("in reset: %s = 0x%llx, expected 0", name, (unsigned long long)value);
+  };
+  expect_zero("axi_awready", top.axi_awready);
+  expect_zero("axi_wready", top.axi_wready);
+  expect_zero("axi_arready", top.axi_arready);
+  expect_zero("axi_bvalid", top.axi_bvalid);
+  expect_zero("axi_rvalid", top.axi_rvalid);
+  expect_zero("apb_pready", top.apb_pready);
+  expect_zero("dfi_reset_n", top.dfi_reset_n);
+  expect_zero("dfi_cke", top.dfi_cke);
+  expect_zero("dfi_init_start", top.dfi_init_start);
+  expect_zero("dfi_row_cmd", top.dfi_row_cmd);
+  expect_zero("dfi_col_cmd", top.dfi_col_cmd);
+  expect_zero("dfi_wrdata_en", top.dfi_wrdata_en);
+}
+
+void Harness::sample_outputs() {
+  Vsbm_top& top = *top_;
+
+  // PHY and DRAM
+  DfiOut dfi;
+  dfi.reset_n = top.dfi_reset_n;
+  dfi.cke = top.dfi_cke;
+  dfi.init_start = top.dfi_init_start;
+  for (int phase = 0; phase < kNumPhases; phase++) {
+    unsigned bit = unsigned(phase);
+    dfi.row_cmd[phase] = uint8_t(get_field(top.dfi_row_cmd, bit * 4, 4));
+    dfi.row_bank[phase] = uint8_t(get_field(top.dfi_row_bank, bit * 4, 4));
+    dfi.row_addr[phase] = uint16_t(get_field(top.dfi_row_addr, bit * 15, 15));
+    dfi.col_cmd[phase] = uint8_t(get_field(top.dfi_col_cmd, bit * 2, 2));
+    dfi.col_bank[phase] = uint8_t(get_field(top.dfi_col_bank, bit * 4, 4));
+    dfi.col_addr[phase] = uint8_t(get_field(top.dfi_col_addr, bit * 5, 5));
+    dfi.col_ap[phase] = get_field(top.dfi_col_ap, bit, 1);
+  }
+  for (int pc = 0; pc < kNumPc; pc++) {
+    for (int phase = 0; phase < kNumPhases; phase++) {
+      unsigned lane = unsigned(pc * kNumPhases + phase);
+      dfi.wrdata_en[pc][phase] = get_field(top.dfi_wrdata_en, lane, 1);
+      dfi.wrdata_mask[pc][phase] = uint16_t(get_field(top.dfi_wrdata_mask, lane * 16, 16));
+      for (int byte = 0; byte < kPhaseBytes; byte++) {
+        dfi.wrdata[pc][phase][byte] = get_byte(top.dfi_wrdata, lane * 128 + byte * 8);
+      }
+    }
+  }
+  // At power-on the internal reset may start low, so it has no falling edge and the flops only
+  // reset at the first clock edge. Cycle 0 is therefore left unchecked.
+  DfiIn phy;
+  if (cycle_ == 0) dfi = DfiOut();
+  dram_->cycle(cycle_, dfi, phy);
+  top.dfi_init_complete = phy.init_complete;
+  for (int pc = 0; pc < kNumPc; pc++) {
+    for (int phase = 0; phase < kNumPhases; phase++) {
+      unsigned lane = unsigned(pc * kNumPhases + phase);
+      set_field(top.dfi_rddata_valid, lane, 1, phy.rddata_valid[pc][phase]);
+      for (int byte = 0; byte < kPhaseBytes; byte++) {
+        uint8_t value = phy.rddata_valid[pc][phase] ? phy.rddata[pc][phase][byte] : uint8_t(rng_());
+        set_byte(top.dfi_rddata, lane * 128 + byte * 8, value);
+      }
+    }
+  }
+  top.eval();
+
+  if (in_reset_) {
+    if (cycle_ > 0) check_reset_outputs();
+    return;
+  }
+
+  // Ports
+  for (int port = 0; port < kNumPorts; port++) {
+    unsigned bit = unsigned(port);
+    AxiPortIn in;
+    in.awvalid = get_field(top.axi_awvalid, bit, 1);
+    in.wvalid = get_field(top.axi_wvalid, bit, 1);
+    in.arvalid = get_field(top.axi_arvalid, bit, 1);
+    in.bready = get_field(top.axi_bready, bit, 1);
+    in.rready = get_field(top.axi_rready, bit, 1);
+    AxiPortOut out;
+    out.awready = get_field(top.axi_awready, bit, 1);
+    out.wready = get_field(top.axi_wready, bit, 1);
+    out.arready = get_field(top.axi_arready, bit, 1);
+    out.bvalid = get_field(top.axi_bvalid, bit, 1);
+    out.bid = uint8_t(get_field(top.axi_bid, bit * kIdWidth, kIdWidth));
+    out.bresp = uint8_t(get_field(top.axi_bresp, bit * 2, 2));
+    out.rvalid = get_field(top.axi_rvalid, bit, 1);
+    out.rid = uint8_t(get_field(top.axi_rid, bit * kIdWidth, kIdWidth));
+    out.rresp = uint8_t(get_field(top.axi_rresp, bit * 2, 2));
+    out.rlast = get_field(top.axi_rlast, bit, 1);
+    for (int byte = 0; byte < kBlockBytes; byte++) out.rdata[byte] = get_byte(top.axi_rdata, bit * 256 + byte * 8);
+    masters_[port]->sample(in, out);
+  }
+
+  ApbOut apb;
+  apb.pready = top.apb_pready;
+  apb.prdata = top.apb_prdata;
+  apb.pslverr = top.apb_pslverr;
+  if (apb_->busy() && top.apb_penable && !apb.pready) {
+    error("APB: PREADY low in the access phase (address 0x%03x)", unsigned(top.apb_paddr));
+  }
+  apb_->sample(apb);
+}
+
+// CLOCK
+
+void Harness::trace_dump() {
+#ifdef SBM_TRACE
+  if (trace_ && cycle_ >= trace_start_ && cycle_ <= trace_stop_) trace_->dump(context_->time());
+#endif
+}
+
+void Harness::clock_edge() {
+  context_->timeInc(1);
+  top_->clk = 1;
+  top_->eval();
+  trace_dump();
+  context_->timeInc(1);
+  top_->clk = 0;
+  top_->eval();
+
+  cycle_++;
+  if (rst_n_ && in_reset_) {
+    // The synchronizer releases at the second edge with rst_n high
+    release_count_++;
+    if (release_count_ == 2) {
+      in_reset_ = false;
+      first_cycle_after_reset_ = cycle_;
+    }
+  }
+}
+
+void Harness::step(int cycles) {
+  for (int count = 0; count < cycles; count++) {
+    if (cycle_ >= budget_end_) throw TestAbort{"watchdog: test did not finish in its cycle budget (hang)"};
+    top_->rst_n = rst_n_;
+    if (!rst_n_) {
+      drive_reset_inputs();
+    } else {
+      drive_inputs();
+    }
+    top_->eval();
+    sample_outputs();
+    trace_dump();
+    clock_edge();
+    // Assertions past +verilator+error+limit let the run go on, but still fail it
+    uint64_t assertion_errors = uint64_t(context_->errorCount());
+    if (assertion_errors != assertion_errors_) {
+      errors_ += unsigned(assertion_errors - assertion_errors_);
+      assertion_errors_ = assertion_errors;
+    }
+    if (context_->gotError()) {
+      errors_++;
+      throw TestAbort{"assertion failed in the RTL (message above)"};
+    }
+  }
+}
+
+// RESET
+
+void Harness::reset(int cycles) {
+  if (cycles < 0) cycles = 4 + int(random(17));
+  rst_n_ = false;
+  in_reset_ = true;
+  release_count_ = 0;
+  init_done_seen_ = false;
+  for (auto& master : masters_) master->flush();
+  apb_->flush();
+  for (Listener* listener : listeners_) listener->on_reset(cycle_);
+  step(cycles);
+  rst_n_ = true;
+  while (in_reset_) step();
+}
+
+// APB
+
+bool Harness::apb_write(uint32_t addr, uint32_t data) {
+  apb_->start(true, addr, data);
+  uint64_t limit = cycle_ + 16;
+  while (!apb_->done()) {
+    if (cycle_ > limit) {
+      error("APB write to 0x%03x did not complete", addr);
+      throw TestAbort{"APB hang"};
+    }
+    step();
+  }
+  for (Listener* listener : listeners_) listener->on_apb(cycle_ - 1, true, addr, data, apb_->slverr());
+  return apb_->slverr();
+}
+
+bool Harness::apb_read(uint32_t addr, uint32_t& data) {
+  apb_->start(false, addr, 0);
+  uint64_t limit = cycle_ + 16;
+  while (!apb_->done()) {
+    if (cycle_ > limit) {
+      error("APB read of 0x%03x did not complete", addr);
+      throw TestAbort{"APB hang"};
+    }
+    step();
+  }
+  data = apb_->read_data();
+  for (Listener* listener : listeners_) listener->on_apb(cycle_ - 1, false, addr, data, apb_->slverr());
+  return apb_->slverr();
+}
+
+uint32_t Harness::apb_read(uint32_t addr) {
+  uint32_t data = 0;
+  if (apb_read(addr, data)) error("APB read of 0x%03x: unexpected PSLVERR", addr);
+  return data;
+}
+
+void Harness::apb_write_ok(uint32_t addr, uint32_t data) {
+  if (apb_write(addr, data)) error("APB write of 0x%08x to 0x%03x: unexpected PSLVERR", data, addr);
+}
+
+// INITIALIZATION
+
+void Harness::program_timing(const Timing& timing) {
+  timing_ = timing;
+  for (int index = 0; index < Timing::kCount; index++) {
+    apb_write_ok(reg::kTiming + 4 * uint32_t(index), timing.at(index));
+  }
+  dram_->configure(timing_, refresh_, init_table_);
+}
+
+void Harness::program_refresh(const RefreshConfig& refresh) {
+  refresh_ = refresh;
+  apb_write_ok(reg::kRefresh, reg::refresh(refresh.all_bank, refresh.postpone_limit, refresh.pullin_limit));
+  dram_->configure(timing_, refresh_, init_table_);
+}
+
+void Harness::program_init_table(const InitTable& table) {
+  init_table_ = table;
+  for (int entry = 0; entry < kInitEntries; entry++) {
+    const InitEntry& e = table[entry];
+    uint32_t word0 = (e.command & 15u) | (e.pc_mask & 3u) << 4 | (e.bank & 15u) << 8 | uint32_t(e.last) << 12 |
+                     (e.addr & 0x7fffu) << 16;
+    apb_write_ok(reg::kInit + 8 * uint32_t(entry), word0);
+    apb_write_ok(reg::kInit + 8 * uint32_t(entry) + 4, e.wait_ck);
+  }
+  dram_->configure(timing_, refresh_, init_table_);
+}
+
+void Harness::start_init() { apb_write_ok(reg::kCtrl, reg::kCtrlInitStart); }
+
+bool Harness::wait_init_done(uint64_t max_cycles) {
+  uint64_t end = cycle_ + max_cycles;
+  while (cycle_ < end) {
+    if (apb_read(reg::kStatus) & reg::kStatusInitDone) {
+      init_done_seen_ = true;
+      for (Listener* listener : listeners_) listener->on_init_done(cycle_);
+      return true;
+    }
+    step(8);
+  }
+  error("STATUS.INIT_DONE not set within %llu cycles", (unsigned long long)max_cycles);
+  return false;
+}
+
+void Harness::init() { init(timing_, refresh_); }
+
+// Registers hold their reset values here, so only what differs from them is written.
+void Harness::init(const Timing& timing, const RefreshConfig& refresh) {
+  Timing defaults = Timing::defaults();
+  bool timing_changed = false;
+  for (int index = 0; index < Timing::kCount; index++) timing_changed |= timing.at(index) != defaults.at(index);
+  if (timing_changed) program_timing(timing);
+  timing_ = timing;
+
+  RefreshConfig reset_refresh;
+  if (refresh.all_bank != reset_refresh.all_bank || refresh.postpone_limit != reset_refresh.postpone_limit ||
+      refresh.pullin_limit != reset_refresh.pullin_limit) {
+    program_refresh(refresh);
+  }
+  refresh_ = refresh;
+
+  InitTable reset_table = default_init_table();
+  bool table_changed = false;
+  for (int entry = 0; entry < kInitEntries; entry++) {
+    const InitEntry& a = init_table_[entry];
+    const InitEntry& b = reset_table[entry];
+    table_changed |= a.command != b.command || a.pc_mask != b.pc_mask || a.bank != b.bank || a.last != b.last ||
+                     a.addr != b.addr || a.wait_ck != b.wait_ck;
+  }
+  if (table_changed) program_init_table(init_table_);
+
+  dram_->configure(timing_, refresh_, init_table_);
+  start_init();
+  if (!wait_init_done()) throw TestAbort{"initialization did not complete"};
+}
+
+}  // namespace sbm

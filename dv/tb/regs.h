@@ -1,0 +1,63 @@
+#pragma once
+
+#include <cstdint>
+
+namespace sbm {
+namespace reg {
+
+// ADDRESSES
+constexpr uint32_t kId = 0x000;
+constexpr uint32_t kCtrl = 0x004;
+constexpr uint32_t kStatus = 0x008;
+constexpr uint32_t kPolicy = 0x010;
+constexpr uint32_t kWatermark = 0x014;
+constexpr uint32_t kBatch = 0x018;
+constexpr uint32_t kPortWeight = 0x01c;
+constexpr uint32_t kPortQos = 0x020;
+constexpr uint32_t kRefresh = 0x024;
+constexpr uint32_t kPower = 0x028;
+constexpr uint32_t kTiming = 0x040;     // + 4i, i = 0 to 22
+constexpr uint32_t kMapSel = 0x0c0;     // + 4k, k = 0 to 6
+constexpr uint32_t kMapHash = 0x0e0;    // + 4i, i = 0 to 3
+constexpr uint32_t kMapCtrl = 0x0f0;
+constexpr uint32_t kInit = 0x100;       // + 8e word 0, + 8e + 4 word 1
+constexpr uint32_t kCntCycleLo = 0x200;
+constexpr uint32_t kCntCycleHi = 0x204;
+constexpr uint32_t kCntBypass = 0x210;  // + 16c
+constexpr uint32_t kCntDisable = 0x214; // + 16c
+constexpr uint32_t kCntBusy = 0x218;    // + 16c
+constexpr uint32_t kCntAct = 0x400;     // + 64c + 4b
+constexpr uint32_t kCntHit = 0x500;     // + 64c + 4b
+
+constexpr uint32_t kIdValue = 0x53420100;
+
+// FIELDS
+constexpr uint32_t kCtrlInitStart = 1u << 0;
+constexpr uint32_t kCtrlSrReq = 1u << 1;
+constexpr uint32_t kCtrlCntClear = 1u << 2;
+constexpr uint32_t kCtrlCntFreeze = 1u << 3;
+
+constexpr uint32_t kStatusInitStarted = 1u << 0;
+constexpr uint32_t kStatusInitDone = 1u << 1;
+constexpr uint32_t kStatusPdActive = 1u << 2;
+constexpr uint32_t kStatusSrActive = 1u << 3;
+
+constexpr uint32_t kModeClosed = 0;
+constexpr uint32_t kModeAdaptive = 1;
+constexpr uint32_t kModeOpen = 2;
+
+inline uint32_t policy(uint32_t mode, uint32_t bypass_limit) { return (mode & 3) | (bypass_limit & 15) << 4; }
+inline uint32_t watermark(uint32_t low, uint32_t high) { return (low & 127) | (high & 127) << 8; }
+inline uint32_t batch(uint32_t min_read, uint32_t max_write) { return (min_read & 127) | (max_write & 127) << 8; }
+inline uint32_t refresh(bool all_bank, uint32_t postpone, uint32_t pullin) {
+  return uint32_t(all_bank) | (postpone & 31) << 8 | (pullin & 31) << 16;
+}
+inline uint32_t power(bool enable, uint32_t idle) { return uint32_t(enable) | (idle & 0xffff) << 16; }
+
+// Field width of each timing register, in the order of the default set
+constexpr unsigned kTimingCount = 23;
+constexpr unsigned kTimingWidth[kTimingCount] = {8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
+                                                 8, 8, 8, 8, 16, 10, 10, 8, 10, 8, 8};
+
+}  // namespace reg
+}  // namespace sbm
