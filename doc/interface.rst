@@ -219,7 +219,8 @@ Clock enable and power commands
 
 ``dfi_cke`` is one level per cycle for the whole channel. It falls in the cycle that carries ROW_PDE
 or ROW_SRE and rises in the cycle that carries ROW_PDX or ROW_SRX (and once after the init handshake).
-While ``dfi_cke`` is low every slot of every phase is NOP and ``dfi_wrdata_en`` is low.
+Apart from the PDE or SRE command in the cycle where it falls, every slot of every phase is NOP and
+``dfi_wrdata_en`` is low while ``dfi_cke`` is low.
 
 Power-down and self-refresh are entered only with every bank of both pseudo-channels idle (precharged
 with tRP met, no refresh in progress) and no write data or read data outstanding. A power-down
@@ -411,9 +412,9 @@ one block. Beat k of a burst with start address A and size S = 2^AxSIZE bytes ha
 
 Narrow beats (AxSIZE below 5) still access the whole block that holds the beat's address. A read
 returns all 32 bytes of that block on RDATA (byte lane j is block byte j), and the master picks its
-lanes. A write writes exactly the bytes whose WSTRB bit is set, whatever the size and address, so the
-mask on the DFI is the inverse of WSTRB. A master that follows AXI keeps WSTRB low outside the
-beat's lanes. An INCR burst must not cross a 4 KB boundary (an AXI rule that the block does not
+lanes. A write writes exactly the bytes of the beat's own byte lanes whose WSTRB bit is set. Strobes
+outside those lanes, which AXI requires to be low, are ignored. For a full-size beat the mask on the
+DFI is therefore the inverse of WSTRB. An INCR burst must not cross a 4 KB boundary (an AXI rule that the block does not
 check). Should one do so, the beat address keeps counting and wraps at 1 GiB. FIXED bursts of any
 length are accepted.
 
@@ -769,7 +770,8 @@ Power-down
 
 With POWER.PD_ENABLE set, the channel enters power-down after POWER.PD_IDLE consecutive idle
 cycles. A cycle is idle when both pseudo-channels have empty queues and nothing in flight and no port
-holds a valid AXI request or a burst in progress. Entry holds the schedulers, closes every open page
+holds a valid AXI request or a burst in progress. Refresh commands do not count as activity, but
+entry waits until a refresh in progress has finished. Entry holds the schedulers, closes every open page
 (PREA or PRE), waits until every bank is idle, then places PDE with ``dfi_cke`` low. STATUS.PD_ACTIVE
 is set from the PDE cycle to the PDX cycle.
 
