@@ -1,0 +1,671 @@
+// Testbench of the init and power sequencer with a PHY stub and pseudo-channel stubs.
+module tb_init_power;
+  import sbm_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT AND DFI MUX
+  cfg_t cfg;
+  init_entry_t [INIT_ENTRIES-1:0] init_table;
+  logic regs_init_start = 1'b0;
+  logic init_auto_start = 1'b0;
+  logic dfi_init_complete = 1'b0;
+  logic dfi_reset_n;
+  logic dfi_cke;
+  logic dfi_init_start;
+  row_cmd_t [NUM_PC-1:0] pwr_row_cmd;
+  logic pwr_bus_own;
+  pwr_pc_ctrl_t pwr_pc_ctrl;
+  pc_pwr_status_t [NUM_PC-1:0] pc_pwr_status;
+  logic [NUM_PORTS-1:0] port_active = '0;
+  logic pwr_arb_hold;
+  logic init_started;
+  logic init_done;
+  logic pd_active;
+  logic sr_active;
+
+  sbm_init_power u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .init_table        (init_table),
+      .regs_init_start   (regs_init_start),
+      .init_auto_start   (init_auto_start),
+      .dfi_init_complete (dfi_init_complete),
+      .pwr_dfi_reset_n   (dfi_reset_n),
+      .pwr_dfi_cke       (dfi_cke),
+      .pwr_dfi_init_start(dfi_init_start),
+      .pwr_row_cmd       (pwr_row_cmd),
+      .pwr_bus_own       (pwr_bus_own),
+      .pwr_pc_ctrl       (pwr_pc_ctrl),
+      .pc_pwr_status     (pc_pwr_status),
+      .port_active       (port_active),
+      .pwr_arb_hold      (pwr_arb_hold),
+      .pwr_init_started  (init_started),
+      .pwr_init_done     (init_done),
+      .pwr_pd_active     (pd_active),
+      .pwr_sr_active     (sr_active)
+  );
+
+  logic [NUM_PHASES-1:0][3:0] dfi_row_cmd;
+  logic [NUM_PHASES-1:0][BANK_W-1:0] dfi_row_bank;
+  logic [NUM_PHASES-1:0][ROW_W-1:0] dfi_row_addr;
+  logic [NUM_PHASES-1:0][1:0] dfi_col_cmd;
+  logic [NUM_PHASES-1:0][BANK_W-1:0] dfi_col_bank;
+  logic [NUM_PHASES-1:0][COL_W-1:0] dfi_col_addr;
+  logic [NUM_PHASES-1:0] dfi_col_ap;
+  logic [NUM_PC-1:0][NUM_PHASES-1:0] dfi_wrdata_en;
+  logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] dfi_wrdata;
+  logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_MASK_W-1:0] dfi_wrdata_mask;
+  logic [NUM_PC-1:0][NUM_PHASES-1:0] mux_rddata_valid;
+  logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] mux_rddata;
+
+  // The pseudo-channels issue nothing here, so every DFI command comes from the sequencer.
+  sbm_dfi_mux u_dfi_mux (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pc_row_cmd      ('0),
+      .pc_col_cmd      ('0),
+      .pc_wrdata       ('0),
+      .pwr_row_cmd     (pwr_row_cmd),
+      .pwr_bus_own     (pwr_bus_own),
+      .dfi_row_cmd     (dfi_row_cmd),
+      .dfi_row_bank    (dfi_row_bank),
+      .dfi_row_addr    (dfi_row_addr),
+      .dfi_col_cmd     (dfi_col_cmd),
+      .dfi_col_bank    (dfi_col_bank),
+      .dfi_col_addr    (dfi_col_addr),
+      .dfi_col_ap      (dfi_col_ap),
+      .dfi_wrdata_en   (dfi_wrdata_en),
+      .dfi_wrdata      (dfi_wrdata),
+      .dfi_wrdata_mask (dfi_wrdata_mask),
+      .dfi_rddata_valid('0),
+      .dfi_rddata      ('0),
+      .mux_rddata_valid(mux_rddata_valid),
+      .mux_rddata      (mux_rddata)
+  );
+
+  // CYCLE COUNT
+  // Cycle n runs from rising edge n to rising edge n+1, and its phase k is CK 4n+k. Everything is
+  // sampled at the falling edge inside the cycle.
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // CHECK BOOKKEEPING
+  int checks = 0;
+  int errors = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // PHY STUB
+  int phy_delay = 10;
+  int phy_count = 0;
+
+  always @(posedge clk) begin
+    if (!dfi_reset_n) begin
+      dfi_init_complete <= 1'b0;
+      phy_count <= 0;
+    end else if (dfi_init_start && !dfi_init_complete) begin
+      phy_count <= phy_count + 1;
+      if (phy_count + 1 >= phy_delay) dfi_init_complete <= 1'b1;
+    end
+  end
+
+  // PSEUDO-CHANNEL STUBS
+  // Each holds a count of queued requests and a page-open flag. Work drains while not held, ports
+  // add work unless the arbiters are held, and a held and closing channel closes its pages a few
+  // cycles later.
+  int queued[NUM_PC];
+  bit pages_open[NUM_PC];
+  int close_delay[NUM_PC];
+  bit refresh_due[NUM_PC];
+  bit port_work = 1'b0;
+
+  always_comb begin
+    for (int c = 0; c < NUM_PC; c++) begin
+      pc_pwr_status[c].empty = (queued[c] == 0);
+      pc_pwr_status[c].closed = !pages_open[c];
+      pc_pwr_status[c].refresh_due = refresh_due[c];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_PC; c++) begin
+      if (port_work && !pwr_arb_hold && rst_n) queued[c] <= queued[c] + 1;
+      else if (queued[c] > 0 && !pwr_pc_ctrl.hold) begin
+        queued[c] <= queued[c] - 1;
+        pages_open[c] <= 1'b1;
+      end
+      if (pwr_pc_ctrl.hold && pwr_pc_ctrl.close_all && pages_open[c]) begin
+        if (close_delay[c] == 0) begin
+          pages_open[c]  <= 1'b0;
+          close_delay[c] <= $urandom_range(2, 9);
+        end else begin
+          close_delay[c] <= close_delay[c] - 1;
+        end
+      end
+    end
+  end
+
+  // DFI MONITOR
+  // Records the CK of every power command and checks the CKE rules of the specification.
+  int last_pde_ck = -1;
+  int last_sre_ck = -1;
+  int last_pdx_ck = -1;
+  int last_srx_ck = -1;
+  int pde_count = 0;
+  int pdx_count = 0;
+  int sre_count = 0;
+  int srx_count = 0;
+  int cke_rise_ck = -1;
+  int restart_count = 0;
+  bit prev_cke = 1'b0;
+  bit monitor_on = 1'b1;
+
+  typedef struct {
+    int ck;
+    row_cmd_e cmd;
+    bank_t bank;
+    row_t addr;
+    int pc;
+  } seen_cmd_t;
+  seen_cmd_t seen[$];
+
+  always @(negedge clk) begin
+    if (monitor_on && rst_n) begin
+      bit quiet;
+      bit entry;
+      quiet = (dfi_wrdata_en == '0);
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        quiet &= (dfi_row_cmd[k] == ROW_NOP) && (dfi_col_cmd[k] == COL_NOP);
+      end
+      entry = dfi_row_cmd[0] inside {ROW_PDE, ROW_SRE};
+      if (!dfi_cke && !entry) check(quiet, "DFI command while CKE is low");
+      if (!dfi_reset_n) check(!dfi_cke && quiet, "DFI active while the DRAM is in reset");
+
+      for (int k = 1; k < NUM_PHASES; k++) begin
+        check(!(dfi_row_cmd[k] inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX}),
+              $sformatf("power command on phase %0d", k));
+      end
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        if (k % 2 == 1) check(dfi_row_cmd[k] == ROW_NOP, $sformatf("row command on phase %0d", k));
+      end
+
+      // CKE edges
+      if (prev_cke && !dfi_cke) check(entry, "CKE fell without PDE or SRE in its cycle");
+      if (!prev_cke && dfi_cke) begin
+        if (cke_rise_ck < 0) cke_rise_ck = 4 * cycle;
+        else check(dfi_row_cmd[0] inside {ROW_PDX, ROW_SRX}, "CKE rose without PDX or SRX");
+      end
+      if (dfi_row_cmd[0] inside {ROW_PDX, ROW_SRX}) begin
+        check(!prev_cke && dfi_cke, "exit command without CKE rising in its cycle");
+      end
+      if (entry) check(prev_cke && !dfi_cke, "entry command without CKE falling in its cycle");
+
+      unique case (dfi_row_cmd[0])
+        ROW_PDE: begin
+          pde_count++;
+          last_pde_ck = 4 * cycle;
+        end
+        ROW_PDX: begin
+          pdx_count++;
+          check(last_pde_ck >= 0 && 4 * cycle - last_pde_ck >= int'(cfg.timing.cke),
+                $sformatf("PDX %0d CK after PDE, tCKE %0d", 4 * cycle - last_pde_ck,
+                          cfg.timing.cke));
+          last_pdx_ck = 4 * cycle;
+        end
+        ROW_SRE: begin
+          sre_count++;
+          last_sre_ck = 4 * cycle;
+        end
+        ROW_SRX: begin
+          srx_count++;
+          check(last_sre_ck >= 0 && 4 * cycle - last_sre_ck >= int'(cfg.timing.cke),
+                $sformatf("SRX %0d CK after SRE, tCKE %0d", 4 * cycle - last_sre_ck,
+                          cfg.timing.cke));
+          last_srx_ck = 4 * cycle;
+        end
+        default: ;
+      endcase
+
+      // init table commands, PC c on phase 2c
+      for (int c = 0; c < NUM_PC; c++) begin
+        row_cmd_e command;
+        command = row_cmd_e'(dfi_row_cmd[2*c]);
+        if (command inside {ROW_PREA, ROW_REFAB, ROW_MRS, ROW_ACT, ROW_PRE, ROW_REFPB}) begin
+          seen.push_back('{4 * cycle + 2 * c, command, dfi_row_bank[2*c], dfi_row_addr[2*c], c});
+        end
+      end
+
+      if (pwr_pc_ctrl.refresh_restart) restart_count++;
+
+      prev_cke = dfi_cke;
+    end
+  end
+
+  // REFRESH RESTART
+  // The schedule starts at T0 (after the last init wait, or tXS after SRX). A channel that sees
+  // the restart pulse at cycle r picks commands that reach the DFI at cycle r+2 at the earliest,
+  // so the restart must come no later than T0 in those terms and less than one interval before.
+  int last_restart_cycle = -1;
+
+  always @(negedge clk) begin
+    if (rst_n && pwr_pc_ctrl.refresh_restart) last_restart_cycle = cycle;
+  end
+
+  task automatic check_restart(input int t0);
+    int start_ck;
+    int interval;
+    start_ck = 4 * (last_restart_cycle + 2);
+    interval = int'(cfg.timing.refi) / 16;
+    check(start_ck <= t0 && start_ck > t0 - interval,
+          $sformatf("refresh restart counts from CK %0d, T0 %0d, interval %0d", start_ck, t0,
+                    interval));
+  endtask
+
+  // HELPERS
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  typedef enum {
+    WATCH_RESET_N,
+    WATCH_INIT_COMPLETE,
+    WATCH_CKE,
+    WATCH_INIT_DONE,
+    WATCH_RELEASE,
+    WATCH_SR_ACTIVE
+  } watch_e;
+
+  function automatic bit watched(watch_e watch);
+    unique case (watch)
+      WATCH_RESET_N: return dfi_reset_n;
+      WATCH_INIT_COMPLETE: return dfi_init_complete;
+      WATCH_CKE: return dfi_cke;
+      WATCH_INIT_DONE: return init_done;
+      WATCH_RELEASE: return !pwr_pc_ctrl.hold;
+      default: return sr_active;
+    endcase
+  endfunction
+
+  task automatic wait_for(input string what, input int limit, input watch_e watch);
+    int waited = 0;
+    while (!watched(watch) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(watched(watch), $sformatf("%s not seen within %0d cycles", what, limit));
+  endtask
+
+  function automatic init_entry_t make_entry(row_cmd_e cmd, logic [1:0] pc_mask, bank_t bank,
+                                             row_t addr, logic last, logic [15:0] wait_ck);
+    init_entry_t entry;
+    entry.cmd = cmd;
+    entry.pc_mask = pc_mask;
+    entry.bank = bank;
+    entry.addr = addr;
+    entry.last = last;
+    entry.wait_ck = wait_ck;
+    return entry;
+  endfunction
+
+  task automatic set_default_table();
+    for (int e = 0; e < INIT_ENTRIES; e++) init_table[e] = make_entry(ROW_NOP, 0, 0, 0, 0, 0);
+    init_table[0] = make_entry(ROW_NOP, 3, 0, 0, 0, 16);
+    init_table[1] = make_entry(ROW_PREA, 3, 0, 0, 0, 20);
+    for (int mr = 0; mr < 4; mr++) init_table[2+mr] = make_entry(ROW_MRS, 3, bank_t'(mr), 0, 0, 12);
+    init_table[6] = make_entry(ROW_REFAB, 3, 0, 0, 0, 504);
+    init_table[7] = make_entry(ROW_REFAB, 3, 0, 0, 1, 504);
+  endtask
+
+  task automatic set_random_table();
+    int last;
+    last = $urandom_range(0, 16);  // 16: no LAST flag, the table runs to entry 15
+    for (int e = 0; e < INIT_ENTRIES; e++) begin
+      row_cmd_e cmds[4] = '{ROW_NOP, ROW_PREA, ROW_REFAB, ROW_MRS};
+      // The last wait of a legal table covers at least tRFCab, so it is never below 8 CK.
+      init_table[e] = make_entry(cmds[$urandom_range(0, 3)], 2'($urandom_range(0, 3)),
+                                 bank_t'($urandom()), row_t'($urandom()), e == last,
+                                 16'($urandom_range((e == last || e == 15) ? 8 : 0, 70)));
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    regs_init_start = 1'b0;
+    init_auto_start = 1'b0;
+    port_work = 1'b0;
+    port_active = '0;
+    for (int c = 0; c < NUM_PC; c++) begin
+      queued[c] = 0;
+      pages_open[c] = 1'b0;
+      close_delay[c] = 0;
+      refresh_due[c] = 1'b0;
+    end
+    seen.delete();
+    cke_rise_ck = -1;
+    restart_count = 0;
+    pde_count = 0;
+    pdx_count = 0;
+    sre_count = 0;
+    srx_count = 0;
+    last_pde_ck = -1;
+    last_sre_ck = -1;
+    prev_cke = 1'b0;
+    idle(3);
+    check(!dfi_reset_n && !dfi_cke && !dfi_init_start, "DFI control not low in reset");
+    check(!init_started && !init_done && !pd_active && !sr_active, "status not clear in reset");
+    rst_n = 1'b1;
+    idle(1);
+  endtask
+
+  // INIT SEQUENCE CHECK
+  // Runs an init from a start request and checks the handshake, CKE, tXS and the table against
+  // the entries of init_table.
+  task automatic run_init(input bit auto_start);
+    int start_cycle;
+    int complete_cycle;
+    int bound_ck;
+    int index;
+    int expected_cmds;
+    int release_cycle;
+
+    idle($urandom_range(5, 20));
+    check(!dfi_reset_n && !init_started, "init started without a request");
+    if (auto_start) init_auto_start = 1'b1;
+    else regs_init_start = 1'b1;
+    idle(1);
+    regs_init_start = 1'b0;
+    start_cycle = cycle;
+    wait_for("dfi_reset_n", 4, WATCH_RESET_N);
+    check(dfi_init_start && init_started, "reset_n, init_start and INIT_STARTED not together");
+
+    wait_for("dfi_init_complete", 100, WATCH_INIT_COMPLETE);
+    complete_cycle = cycle;
+    check(dfi_init_start, "init_start fell before complete");
+    idle(1);
+    check(!dfi_init_start, "init_start high in the cycle after complete");
+    wait_for("CKE", 10, WATCH_CKE);
+    check(seen.size() == 0, "command before CKE rose");
+
+    wait_for("INIT_DONE", 20000, WATCH_INIT_DONE);
+    release_cycle = cycle;
+    check(!pwr_pc_ctrl.hold && !pwr_pc_ctrl.refresh_stop && !pwr_arb_hold && !pwr_bus_own,
+          "pseudo-channels not released at INIT_DONE");
+    idle(1);
+    check(restart_count == 1, $sformatf("%0d refresh restarts at init, expected 1",
+                                        restart_count));
+
+    // expected commands and their earliest CK
+    bound_ck = cke_rise_ck + int'(cfg.timing.xs);
+    index = 0;
+    expected_cmds = 0;
+    for (int e = 0; e < INIT_ENTRIES; e++) begin
+      int entry_ck;
+      entry_ck = -1;
+      if (init_table[e].cmd != ROW_NOP) begin
+        for (int c = 0; c < NUM_PC; c++) begin
+          if (init_table[e].pc_mask[c]) begin
+            expected_cmds++;
+            if (index < seen.size()) begin
+              seen_cmd_t got;
+              got = seen[index];
+              check(got.pc == c && got.cmd == init_table[e].cmd,
+                    $sformatf("entry %0d: got %s on PC%0d, expected %s on PC%0d", e,
+                              got.cmd.name(), got.pc, init_table[e].cmd.name(), c));
+              check(got.bank == init_table[e].bank && got.addr == init_table[e].addr,
+                    $sformatf("entry %0d: bank or opcode wrong", e));
+              check(got.ck >= bound_ck,
+                    $sformatf("entry %0d at CK %0d, earliest %0d", e, got.ck, bound_ck));
+              if (entry_ck < 0) entry_ck = got.ck;
+              check(got.ck / 4 == entry_ck / 4, $sformatf("entry %0d split over cycles", e));
+            end
+            index++;
+          end
+        end
+      end
+      if (entry_ck >= 0) bound_ck = entry_ck;
+      bound_ck += int'(init_table[e].wait_ck);
+      if (init_table[e].last) break;
+    end
+    check(seen.size() == expected_cmds, $sformatf("%0d init commands, expected %0d", seen.size(),
+                                                  expected_cmds));
+    check(4 * release_cycle >= bound_ck,
+          $sformatf("INIT_DONE at CK %0d before the last wait ends at %0d", 4 * release_cycle,
+                    bound_ck));
+    // A channel released at cycle r can have a command on the DFI at cycle r+1 at the earliest.
+    check(4 * (release_cycle + 1) >= bound_ck, "pseudo-channels released before the last wait");
+    check_restart(bound_ck);
+    init_auto_start = 1'b0;
+  endtask
+
+  // POWER-DOWN
+  task automatic wait_pd_entry(input int limit);
+    int waited = 0;
+    while (pde_count == 0 && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(pde_count == 1, $sformatf("%0d PDE within %0d cycles, expected 1", pde_count, limit));
+  endtask
+
+  task automatic test_power_down(input int wake_kind);
+    int idle_start;
+    int hold_cycle;
+    int waited;
+
+    cfg.pd_enable = 1'b1;
+    cfg.pd_idle_cycles = 16'($urandom_range(0, 40));
+    for (int c = 0; c < NUM_PC; c++) pages_open[c] = 1'b1;
+    pde_count = 0;
+    pdx_count = 0;
+    port_work = 1'b0;
+    port_active = 4'b0001;
+    idle(1);
+    port_active = '0;
+    idle_start = cycle;
+    hold_cycle = -1;
+    waited = 0;
+    while (!pwr_pc_ctrl.hold && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    hold_cycle = cycle;
+    check(pwr_pc_ctrl.hold && pwr_pc_ctrl.close_all, "power-down entry never held the channels");
+    check(hold_cycle - idle_start >= int'(cfg.pd_idle_cycles),
+          $sformatf("entry after %0d idle cycles, PD_IDLE %0d", hold_cycle - idle_start,
+                    cfg.pd_idle_cycles));
+    wait_pd_entry(200);
+    check(!pages_open[0] && !pages_open[1], "PDE with pages open");
+    idle(1);
+    check(pd_active && !dfi_cke, "not in power-down after PDE");
+
+    // stays down while idle
+    idle($urandom_range(1, 60));
+    check(pdx_count == 0 && !dfi_cke, "left power-down while idle");
+
+    unique case (wake_kind)
+      0: port_active[$urandom_range(0, 3)] = 1'b1;
+      1: queued[$urandom_range(0, 1)] = 1;
+      default: refresh_due[$urandom_range(0, 1)] = 1'b1;
+    endcase
+    waited = 0;
+    while (pdx_count == 0 && waited < 40) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(pdx_count == 1, $sformatf("no PDX after wake-up %0d", wake_kind));
+    port_active = '0;
+    refresh_due[0] = 1'b0;
+    refresh_due[1] = 1'b0;
+    wait_for("release after PDX", 40, WATCH_RELEASE);
+    check(4 * (cycle + 1) >= last_pdx_ck + int'(cfg.timing.xp),
+          $sformatf("released at CK %0d, PDX at %0d, tXP %0d", 4 * (cycle + 1), last_pdx_ck,
+                    cfg.timing.xp));
+    check(!pd_active, "PD_ACTIVE after exit");
+    for (int c = 0; c < NUM_PC; c++) queued[c] = 0;
+    cfg.pd_enable = 1'b0;
+    idle(4);
+  endtask
+
+  task automatic test_pd_abort();
+    int waited = 0;
+    cfg.pd_enable = 1'b1;
+    cfg.pd_idle_cycles = 16'd5;
+    cfg.timing.rl = 8'd60;  // a long settle time keeps the entry open for the abort
+    for (int c = 0; c < NUM_PC; c++) pages_open[c] = 1'b1;
+    pde_count = 0;
+    while (!pwr_pc_ctrl.hold && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(pwr_pc_ctrl.hold, "no power-down entry for the abort test");
+    idle(2);
+    port_active[2] = 1'b1;
+    idle(1);
+    port_active[2] = 1'b0;
+    wait_for("release after abort", 5, WATCH_RELEASE);
+    idle(3);
+    check(pde_count == 0, "PDE after the entry was abandoned");
+    cfg.pd_enable = 1'b0;
+    cfg.timing.rl = 8'd24;
+    idle(60);
+    check(pde_count == 0, "PDE with PD_ENABLE clear");
+  endtask
+
+  // SELF-REFRESH
+  task automatic test_self_refresh(input bit clear_early);
+    int request_cycle;
+    int waited;
+
+    sre_count = 0;
+    srx_count = 0;
+    restart_count = 0;
+    for (int c = 0; c < NUM_PC; c++) queued[c] = $urandom_range(0, 30);
+    port_work = 1'b1;
+    idle(3);
+    cfg.sr_request = 1'b1;
+    request_cycle = cycle;
+    idle(1);
+    check(pwr_arb_hold, "arbiters not held in the cycle after SR_REQ");
+    if (clear_early) begin
+      idle(1);
+      cfg.sr_request = 1'b0;
+    end
+
+    waited = 0;
+    while (sre_count == 0 && waited < 500) begin
+      @(negedge clk);
+      check(pwr_arb_hold, "arbiters released before SRE");
+      waited++;
+    end
+    check(sre_count == 1, "no SRE");
+    check(queued[0] == 0 && queued[1] == 0, "SRE with work queued");
+    check(!pages_open[0] && !pages_open[1], "SRE with pages open");
+    check(pwr_pc_ctrl.refresh_stop, "refresh not stopped at SRE");
+    idle(1);
+    if (!clear_early) check(sr_active && !dfi_cke, "not in self-refresh after SRE");
+
+    idle($urandom_range(1, 50));
+    check(srx_count == 0 || clear_early, "SRX while SR_REQ is set");
+    cfg.sr_request = 1'b0;
+    waited = 0;
+    while (srx_count == 0 && waited < 40) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(srx_count == 1, "no SRX after SR_REQ cleared");
+    waited = 0;
+    while (!pwr_pc_ctrl.refresh_restart && waited < 400) begin
+      check(pwr_arb_hold && pwr_pc_ctrl.hold, "released before the refresh restart");
+      @(negedge clk);
+      waited++;
+    end
+    check(pwr_pc_ctrl.refresh_restart, "no refresh restart after SRX");
+    idle(1);
+    check_restart(last_srx_ck + int'(cfg.timing.xs));
+    wait_for("release after SRX", 4, WATCH_RELEASE);
+    check(4 * (cycle + 1) >= last_srx_ck + int'(cfg.timing.xs), "released before tXS");
+    idle(1);
+    check(!pwr_arb_hold && !sr_active, "arbiters held after self-refresh");
+    port_work = 1'b0;
+    idle(40);
+  endtask
+
+  // TESTS
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cfg = '0;
+    cfg.timing = TIMING_DEFAULT;
+    cfg.pd_enable = 1'b0;
+    cfg.pd_idle_cycles = 16'd256;
+    set_default_table();
+
+    // default table from a register start
+    reset_dut();
+    run_init(1'b0);
+    check(seen.size() == 14, $sformatf("default table gave %0d commands, expected 14",
+                                       seen.size()));
+
+    // power-down, woken by each cause, and with a long tCKE
+    for (int kind = 0; kind < 3; kind++) test_power_down(kind);
+    cfg.timing.cke = 8'd60;
+    test_power_down(0);
+    cfg.timing.cke = TIMING_DEFAULT.cke;
+    test_pd_abort();
+
+    // self-refresh, and a request cleared during the drain
+    test_self_refresh(1'b0);
+    test_self_refresh(1'b1);
+
+    // SR_REQ set before the start takes effect after INIT_DONE
+    phy_delay = 25;
+    reset_dut();
+    cfg.sr_request = 1'b1;
+    set_random_table();
+    run_init(1'b1);
+    wait_for("SRE after init", 200, WATCH_SR_ACTIVE);
+    cfg.sr_request = 1'b0;
+    idle(200);
+    check(!sr_active && !pwr_arb_hold, "self-refresh after init did not end");
+
+    // random tables and a reset in the middle of power-down
+    for (int run = 0; run < 6; run++) begin
+      phy_delay = $urandom_range(1, 30);
+      reset_dut();
+      set_random_table();
+      run_init(run % 2 == 1);
+      cfg.pd_enable = 1'b1;
+      cfg.pd_idle_cycles = 16'd3;
+      idle(60);
+      rst_n = 1'b0;
+      idle(1);
+      check(!dfi_cke && !dfi_reset_n && !pd_active, "reset in power-down did not clear the DFI");
+      cfg.pd_enable = 1'b0;
+    end
+
+    idle(2);
+    $display("init_power: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "init_power: failed");
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $fatal(1, "init_power: timeout");
+  end
+
+endmodule

@@ -1,0 +1,148 @@
+#ifndef SBM_REGS_H
+#define SBM_REGS_H
+
+/* Byte offsets on the APB port. Every register is 32 bits wide. */
+
+/* CONTROL AND STATUS */
+#define SBM_ID                      0x000u
+#define SBM_ID_VALUE                0x53420100u
+
+#define SBM_CTRL                    0x004u
+#define SBM_CTRL_INIT_START         (1u << 0) /* W1 */
+#define SBM_CTRL_SR_REQ             (1u << 1)
+#define SBM_CTRL_CNT_CLEAR          (1u << 2) /* W1 */
+#define SBM_CTRL_CNT_FREEZE         (1u << 3)
+
+#define SBM_STATUS                  0x008u
+#define SBM_STATUS_INIT_STARTED     (1u << 0)
+#define SBM_STATUS_INIT_DONE        (1u << 1)
+#define SBM_STATUS_PD_ACTIVE        (1u << 2)
+#define SBM_STATUS_SR_ACTIVE        (1u << 3)
+
+/* POLICY AND QUEUES */
+#define SBM_POLICY                  0x010u
+#define SBM_POLICY_MODE_SHIFT       0
+#define SBM_POLICY_MODE_MASK        (0x3u << SBM_POLICY_MODE_SHIFT)
+#define SBM_POLICY_MODE_CLOSED      0u
+#define SBM_POLICY_MODE_ADAPTIVE    1u
+#define SBM_POLICY_MODE_OPEN        2u
+#define SBM_POLICY_BYPASS_LIMIT_SHIFT 4
+#define SBM_POLICY_BYPASS_LIMIT_MASK (0xFu << SBM_POLICY_BYPASS_LIMIT_SHIFT)
+
+#define SBM_WATERMARK               0x014u
+#define SBM_WATERMARK_WQ_LOW_SHIFT  0
+#define SBM_WATERMARK_WQ_LOW_MASK   (0x7Fu << SBM_WATERMARK_WQ_LOW_SHIFT)
+#define SBM_WATERMARK_WQ_HIGH_SHIFT 8
+#define SBM_WATERMARK_WQ_HIGH_MASK  (0x7Fu << SBM_WATERMARK_WQ_HIGH_SHIFT)
+
+#define SBM_BATCH                   0x018u
+#define SBM_BATCH_MIN_READ_SHIFT    0
+#define SBM_BATCH_MIN_READ_MASK     (0x7Fu << SBM_BATCH_MIN_READ_SHIFT)
+#define SBM_BATCH_MAX_WRITE_SHIFT   8
+#define SBM_BATCH_MAX_WRITE_MASK    (0x7Fu << SBM_BATCH_MAX_WRITE_SHIFT)
+
+#define SBM_PORT_WEIGHT             0x01Cu
+#define SBM_PORT_WEIGHT_SHIFT(p)    (4 * (p))
+#define SBM_PORT_WEIGHT_MASK(p)     (0xFu << SBM_PORT_WEIGHT_SHIFT(p))
+
+#define SBM_PORT_QOS                0x020u
+#define SBM_PORT_QOS_HIGH_SHIFT     0
+#define SBM_PORT_QOS_HIGH_MASK      (0xFu << SBM_PORT_QOS_HIGH_SHIFT)
+
+/* REFRESH AND POWER */
+#define SBM_REFRESH                 0x024u
+#define SBM_REFRESH_ALL_BANK        (1u << 0)
+#define SBM_REFRESH_POSTPONE_SHIFT  8
+#define SBM_REFRESH_POSTPONE_MASK   (0x1Fu << SBM_REFRESH_POSTPONE_SHIFT)
+#define SBM_REFRESH_PULLIN_SHIFT    16
+#define SBM_REFRESH_PULLIN_MASK     (0x1Fu << SBM_REFRESH_PULLIN_SHIFT)
+
+#define SBM_POWER                   0x028u
+#define SBM_POWER_PD_ENABLE         (1u << 0)
+#define SBM_POWER_PD_IDLE_SHIFT     16
+#define SBM_POWER_PD_IDLE_MASK      (0xFFFFu << SBM_POWER_PD_IDLE_SHIFT)
+
+/* TIMING SET, locked once initialization starts */
+#define SBM_TIMING(i)               (0x040u + 4u * (i))
+#define SBM_T_RCD                   0
+#define SBM_T_RP                    1
+#define SBM_T_RAS                   2
+#define SBM_T_RC                    3
+#define SBM_T_RRD_S                 4
+#define SBM_T_RRD_L                 5
+#define SBM_T_FAW                   6
+#define SBM_T_CCD_S                 7
+#define SBM_T_CCD_L                 8
+#define SBM_T_WTR_S                 9
+#define SBM_T_WTR_L                 10
+#define SBM_T_RTP                   11
+#define SBM_T_WR                    12
+#define SBM_T_RL                    13
+#define SBM_T_WL                    14
+#define SBM_T_RTW                   15
+#define SBM_T_REFI                  16
+#define SBM_T_RFCAB                 17
+#define SBM_T_RFCPB                 18
+#define SBM_T_XP                    19
+#define SBM_T_XS                    20
+#define SBM_T_CKE                   21
+#define SBM_T_MRD                   22
+#define SBM_NUM_TIMING              23
+
+/* ADDRESS MAP, locked once initialization starts */
+#define SBM_MAP_SEL(k)              (0x0C0u + 4u * (k))
+#define SBM_MAP_SEL_WORDS           7
+#define SBM_MAP_SEL_SHIFT(j)        (8 * (j))
+#define SBM_MAP_SEL_MASK(j)         (0x1Fu << SBM_MAP_SEL_SHIFT(j))
+#define SBM_MAP_FIELD_PC            0
+#define SBM_MAP_FIELD_BG(i)         (1 + (i))
+#define SBM_MAP_FIELD_BA(i)         (3 + (i))
+#define SBM_MAP_FIELD_COL(i)        (5 + (i))
+#define SBM_MAP_FIELD_ROW(i)        (10 + (i))
+#define SBM_MAP_FIELDS              25
+#define SBM_MAP_SEL_MAX             24
+
+#define SBM_MAP_HASH(i)             (0x0E0u + 4u * (i))
+#define SBM_MAP_HASH_BA0            0
+#define SBM_MAP_HASH_BA1            1
+#define SBM_MAP_HASH_BG0            2
+#define SBM_MAP_HASH_BG1            3
+#define SBM_MAP_HASH_MASK           0x7FFFu
+
+#define SBM_MAP_CTRL                0x0F0u
+#define SBM_MAP_CTRL_HASH_EN        (1u << 0)
+
+/* INIT TABLE, locked once initialization starts */
+#define SBM_INIT_ENTRIES            16
+#define SBM_INIT_WORD0(e)           (0x100u + 8u * (e))
+#define SBM_INIT_WORD1(e)           (0x104u + 8u * (e))
+#define SBM_INIT_CMD_SHIFT          0
+#define SBM_INIT_CMD_MASK           (0xFu << SBM_INIT_CMD_SHIFT)
+#define SBM_INIT_CMD_NOP            0u
+#define SBM_INIT_CMD_PREA           3u
+#define SBM_INIT_CMD_REFAB          5u
+#define SBM_INIT_CMD_MRS            6u
+#define SBM_INIT_PC_MASK_SHIFT      4
+#define SBM_INIT_PC_MASK_MASK       (0x3u << SBM_INIT_PC_MASK_SHIFT)
+#define SBM_INIT_BANK_SHIFT         8
+#define SBM_INIT_BANK_MASK          (0xFu << SBM_INIT_BANK_SHIFT)
+#define SBM_INIT_LAST               (1u << 12)
+#define SBM_INIT_ADDR_SHIFT         16
+#define SBM_INIT_ADDR_MASK          (0x7FFFu << SBM_INIT_ADDR_SHIFT)
+#define SBM_INIT_WAIT_CK_SHIFT      0
+#define SBM_INIT_WAIT_CK_MASK       (0xFFFFu << SBM_INIT_WAIT_CK_SHIFT)
+
+/* COUNTERS, read-only; reading CNT_CYCLE_LO captures the upper half for CNT_CYCLE_HI */
+#define SBM_CNT_CYCLE_LO            0x200u
+#define SBM_CNT_CYCLE_HI            0x204u
+#define SBM_CNT_BYPASS(c)           (0x210u + 16u * (c))
+#define SBM_CNT_DISABLE(c)          (0x214u + 16u * (c))
+#define SBM_CNT_BUSY(c)             (0x218u + 16u * (c))
+#define SBM_CNT_ACT(c, b)           (0x400u + 64u * (c) + 4u * (b))
+#define SBM_CNT_HIT(c, b)           (0x500u + 64u * (c) + 4u * (b))
+
+#define SBM_NUM_PC                  2
+#define SBM_NUM_BANKS               16
+#define SBM_NUM_PORTS               4
+
+#endif
