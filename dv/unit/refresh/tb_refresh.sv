@@ -1,0 +1,331 @@
+// Unit testbench of the refresh manager against a model of the refresh schedule.
+module tb_refresh;
+  import sbm_pkg::*;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  pwr_pc_ctrl_t pwr_pc_ctrl;
+  row_cmd_t row_cmd;
+  bank_mask_t bank_hit;
+  logic idle;
+  ref_req_t req;
+  bank_mask_t urgent;
+  logic due;
+
+  sbm_refresh u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .pwr_pc_ctrl    (pwr_pc_ctrl),
+      .sched_row_cmd  (row_cmd),
+      .policy_bank_hit(bank_hit),
+      .sched_idle     (idle),
+      .refresh_req    (req),
+      .refresh_urgent (urgent),
+      .refresh_due    (due)
+  );
+
+  initial begin
+    clk = 0;
+    forever #5 clk = !clk;
+  end
+
+  int checks;
+  int errors;
+  int reported;
+  longint cycle;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (reported < 30) begin
+        reported++;
+        $display("[cycle %0d] ERROR %s", cycle, what);
+      end
+    end
+  endtask
+
+  // SCHEDULE MODEL
+  // Debt at a cycle is the refreshes owed by the cycles since the last restart, one per interval
+  // CK, minus the refreshes issued since then. It is counted while stopped too and saturates at
+  // DEBT_MAX, which is reached only in long stops with nothing issued.
+  localparam longint DEBT_MAX = 31;
+
+  bit armed;
+  longint running_cycles;
+  longint issued;
+  bit [NUM_BANKS-1:0] done;
+  bit idle_before;
+  bit [NUM_BANKS-1:0] hit_before;
+  bit urgent_before;
+  int bank_before;
+  bit refreshed_before;
+  bit restart_before;
+
+  function automatic longint interval_ck();
+    return cfg.ref_all_bank ? longint'(cfg.timing.refi) : longint'(cfg.timing.refi) / 16;
+  endfunction
+
+  function automatic longint model_debt();
+    longint debt;
+    debt = (4 * running_cycles) / interval_ck() - issued;
+    return (debt > DEBT_MAX) ? DEBT_MAX : debt;
+  endfunction
+
+  function automatic bit model_urgent(input longint debt);
+    return debt > 0 && debt >= longint'(cfg.ref_postpone_limit) - 1;
+  endfunction
+
+  // Cover counts
+  int urgent_seen;
+  int urgent_at_step;
+  int pulled_in;
+  int steered;
+  int restarts;
+  int refreshes;
+  int held;
+
+  // STIMULUS SETTINGS OF A PHASE
+  int issue_rate;  // percent per cycle while requested
+  bit lazy;  // wait for urgency
+  int idle_rate;
+  int hit_density;
+  int stop_rate;
+  int urgent_delay;  // cycles a lazy scheduler takes to serve an urgent refresh
+  int urgent_wait;
+  bit restart_enable;  // restarts in mid-run
+
+  // One cycle: inputs, output checks against the model, then the model update.
+  task automatic step();
+    longint debt;
+    bit running;
+    bit restart;
+    bit want_valid;
+    bit issue;
+    @(posedge clk);
+    #1;
+    cycle++;
+    row_cmd = '0;
+    pwr_pc_ctrl = '0;
+
+    // power control for this cycle
+    // A short stop is released once refresh is urgent, as the power controller leaves
+    // power-down then. A stop for good (self-refresh) ends with a restart instead.
+    if (stop_rate > 0 && ($urandom_range(999) < stop_rate) &&
+        (stop_rate >= 1000 || !model_urgent(model_debt())))
+      pwr_pc_ctrl.refresh_stop = 1;
+    restart = restart_enable && ($urandom_range(1999) == 0);
+    pwr_pc_ctrl.refresh_restart = restart;
+    #1;
+
+    running = armed && !pwr_pc_ctrl.refresh_stop;
+    debt = model_debt();
+
+    // outputs
+    want_valid = running && (debt > 0 || (idle_before && debt <= 0 &&
+                                          debt > -longint'(cfg.ref_pullin_limit)));
+    check(u_dut.debt_q == 6'(debt), $sformatf("debt %0d, model %0d", u_dut.debt_q, debt));
+    check(req.valid == want_valid, $sformatf(
+          "refresh_req.valid %0b, model %0b (debt %0d)", req.valid, want_valid, debt));
+    check(due == (armed && model_urgent(debt)), $sformatf("refresh_due %0b with debt %0d", due,
+                                                           debt));
+    check(req.all_bank == cfg.ref_all_bank, "refresh_req.all_bank differs from the mode");
+    if (running && model_urgent(debt)) begin
+      urgent_seen++;
+      if (debt == longint'(cfg.ref_postpone_limit) - 1) urgent_at_step++;
+      check(urgent == (cfg.ref_all_bank ? '1 : bank_mask_t'(1) << req.bank), $sformatf(
+            "refresh_urgent %h with debt %0d, bank %0d", urgent, debt, req.bank));
+    end else begin
+      check(urgent == '0, $sformatf("refresh_urgent %h with debt %0d", urgent, debt));
+    end
+    if (running)
+      check(debt <= longint'(cfg.ref_postpone_limit), $sformatf("debt %0d above the limit", debt));
+
+    // steering among the banks not yet refreshed in the round
+    if (!cfg.ref_all_bank && armed) begin
+      bit [NUM_BANKS-1:0] quiet;
+      quiet = ~done & ~hit_before;
+      check(!done[req.bank], $sformatf("bank %0d asked twice in one round", req.bank));
+      if (urgent_before && !refreshed_before && !restart_before) begin
+        held++;
+        check(int'(req.bank) == bank_before, $sformatf(
+              "urgent bank moved from %0d to %0d", bank_before, req.bank));
+      end else if (quiet != '0) begin
+        check(quiet[req.bank], $sformatf("bank %0d has hits, quiet banks %h", req.bank, quiet));
+        if ((~done & hit_before) != '0 && (~done & hit_before) < (bank_mask_t'(1) << req.bank))
+          steered++;
+      end
+    end
+
+    // the scheduler side
+    issue = 0;
+    if (req.valid) begin
+      if (lazy) begin
+        issue = (urgent != '0) && (urgent_wait >= urgent_delay);
+        urgent_wait = (urgent != '0 && !issue) ? urgent_wait + 1 : 0;
+      end else begin
+        issue = ($urandom_range(99) < issue_rate) || (urgent != '0);
+      end
+    end
+    if (issue) begin
+      row_cmd.cmd  = cfg.ref_all_bank ? ROW_REFAB : ROW_REFPB;
+      row_cmd.bank = req.bank;
+      refreshes++;
+      if (debt <= 0) pulled_in++;
+    end
+    idle = $urandom_range(99) < idle_rate;
+    if ($urandom_range(15) == 0) begin
+      for (int b = 0; b < NUM_BANKS; b++) bank_hit[b] = $urandom_range(99) < hit_density;
+    end
+
+    // model update at the end of the cycle
+    urgent_before = model_urgent(debt);
+    bank_before = int'(req.bank);
+    refreshed_before = issue;
+    restart_before = restart;
+    if (restart) begin
+      armed = 1;
+      running_cycles = 0;
+      issued = 0;
+      done = '0;
+      restarts++;
+    end else begin
+      if (armed) running_cycles++;
+      if (issue) begin
+        issued++;
+        if (!cfg.ref_all_bank) begin
+          done[req.bank] = 1;
+          if (&done) done = '0;
+        end
+      end
+    end
+    idle_before = idle;
+    hit_before  = bank_hit;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 0;
+    row_cmd = '0;
+    pwr_pc_ctrl = '0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1;
+    armed = 0;
+    running_cycles = 0;
+    issued = 0;
+    done = '0;
+    idle_before = 0;
+    hit_before = '0;
+    urgent_before = 0;
+    restart_before = 0;
+    refreshed_before = 0;
+    bank_before = 0;
+  endtask
+
+  // Restart pulse as at the end of initialization
+  task automatic start_refresh();
+    @(posedge clk);
+    #1;
+    cycle++;
+    pwr_pc_ctrl = '0;
+    pwr_pc_ctrl.refresh_restart = 1;
+    row_cmd = '0;
+    armed = 1;
+    running_cycles = 0;
+    issued = 0;
+    done = '0;
+    restart_before = 1;
+    idle_before = idle;
+    hit_before = bank_hit;
+  endtask
+
+  task automatic phase(input int cycles);
+    repeat (cycles) step();
+  endtask
+
+  int seed;
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    reported = 0;
+    cycle = 0;
+    urgent_seen = 0;
+    urgent_at_step = 0;
+    pulled_in = 0;
+    steered = 0;
+    restarts = 0;
+    refreshes = 0;
+    held = 0;
+    cfg = '0;
+    cfg.timing = TIMING_DEFAULT;
+    cfg.ref_postpone_limit = REF_POSTPONE_DEFAULT;
+    cfg.ref_pullin_limit = REF_PULLIN_DEFAULT;
+    urgent_wait = 0;
+    idle = 0;
+    bank_hit = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // Nothing is owed or asked for before the first restart.
+    reset_dut();
+    stop_rate = 0;
+    issue_rate = 50;
+    lazy = 0;
+    idle_rate = 50;
+    hit_density = 30;
+    urgent_delay = 4;
+    restart_enable = 0;
+    phase(2000);
+    check(refreshes == 0, "refresh issued before the first restart");
+    restart_enable = 1;
+
+    // Default settings, per-bank mode: prompt, lazy up to urgency, then idle for pull-in.
+    start_refresh();
+    phase(20000);
+    lazy = 1;
+    phase(20000);
+    lazy = 0;
+    idle_rate = 100;
+    issue_rate = 100;
+    phase(5000);
+
+    // Stopped as in self-refresh: nothing is asked while the debt runs on, then a restart.
+    stop_rate = 1000;
+    idle_rate = 0;
+    phase(3000);
+    stop_rate = 0;
+    start_refresh();
+    phase(3000);
+
+    // Random settings in both modes, with stops and restarts in between
+    for (int r = 0; r < 16; r++) begin
+      reset_dut();
+      cfg.ref_all_bank = (r % 4) == 3;
+      cfg.timing.refi = TREFI_W'($urandom_range(1024, 8000));
+      cfg.ref_postpone_limit = REF_DEBT_W'($urandom_range(1, 16));
+      cfg.ref_pullin_limit = REF_DEBT_W'($urandom_range(0, 16));
+      issue_rate = $urandom_range(5, 100);
+      lazy = $urandom_range(2) == 0;
+      idle_rate = $urandom_range(0, 100);
+      hit_density = $urandom_range(0, 100);
+      stop_rate = ($urandom_range(3) == 0) ? 20 : 0;
+      urgent_delay = $urandom_range(0, 3);
+      start_refresh();
+      phase(cfg.ref_all_bank ? 30000 : 8000);
+    end
+
+    check(urgent_at_step > 0, "urgency never seen one step before the limit");
+    check(pulled_in > 0, "no refresh pulled in");
+    check(steered > 0, "steering never passed a bank with hits");
+    check(held > 0, "urgent bank never held");
+    check(restarts > 0, "no restart in mid-run");
+    $display("refreshes %0d, pulled in %0d, urgent cycles %0d, steered %0d, restarts %0d",
+             refreshes, pulled_in, urgent_seen, steered, restarts);
+    $display("refresh: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "refresh failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,79 @@
+// Assertions on refresh debt and on the refreshes picked against the requests.
+// The assertions sample rst_n as their disable, which lint reports against the asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
+module sbm_refresh_chk
+  import sbm_pkg::*;
+#(
+    parameter int unsigned DEBT_W = REF_DEBT_W + 1
+) (
+    /* verilator lint_off UNUSEDSIGNAL */  // a checker reads only the fields it checks
+    input logic                     clk,
+    input logic                     rst_n,
+    input cfg_t                     cfg,
+    input row_cmd_t                 sched_row_cmd,
+    input ref_req_t                 refresh_req,
+    input bank_mask_t               refresh_urgent,
+    input logic                     refresh_due,
+    input logic signed [DEBT_W-1:0] debt_q,
+    input bank_mask_t               done_q,
+    input logic                     running
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic refpb;
+  logic refab;
+  assign refpb = sched_row_cmd.cmd == ROW_REFPB;
+  assign refab = sched_row_cmd.cmd == ROW_REFAB;
+
+  // DEBT BOUNDS
+  // While stopped (power-down, self-refresh) the debt runs on, and urgency wakes the channel.
+  debt_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) running && $past(running) |-> debt_q <= $signed(
+      {1'b0, cfg.ref_postpone_limit}
+  ));
+  pullin_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) debt_q >= -$signed(
+      {1'b0, cfg.ref_pullin_limit}
+  ));
+
+  // PICKS AGAINST REQUESTS
+  refpb_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refpb |-> refresh_req.valid && !refresh_req.all_bank && sched_row_cmd.bank == refresh_req.bank);
+  refab_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refab |-> refresh_req.valid && refresh_req.all_bank);
+  refpb_once_per_round :
+  assert property (@(posedge clk) disable iff (!rst_n) refpb |-> !done_q[sched_row_cmd.bank]);
+
+  // OUTPUTS
+  urgent_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refresh_urgent != '0 |-> refresh_req.valid && refresh_due);
+  urgent_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refresh_urgent != '0 && !refresh_req.all_bank |-> $onehot(
+      refresh_urgent
+  ) && refresh_urgent[refresh_req.bank]);
+  stopped_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !running |-> !refresh_req.valid && refresh_urgent == '0);
+  interval_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> (cfg.ref_all_bank ? cfg.timing.refi : (cfg.timing.refi >> 4)) >= TREFI_W'(4));
+
+endmodule
+
+bind sbm_refresh sbm_refresh_chk u_sbm_refresh_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cfg           (cfg),
+    .sched_row_cmd (sched_row_cmd),
+    .refresh_req   (refresh_req),
+    .refresh_urgent(refresh_urgent),
+    .refresh_due   (refresh_due),
+    .debt_q        (debt_q),
+    .done_q        (done_q),
+    .running       (running)
+);
+/* verilator lint_on SYNCASYNCNET */
