@@ -40,19 +40,13 @@ elab:
 
 # ORDERING MODELS
 model:
-	sh model/run.sh $(BUILD)/model
+	bash model/run.sh $(BUILD)/model
 
-# FORMAL PROOFS
+# PROOFS
 formal:
-	@ls formal/*/*.sby > /dev/null 2>&1 || { echo "formal: no proofs in formal/"; exit 1; }
-	@set -e; for job in formal/*/*.sby; do \
-	  name=$$(basename $$(dirname $$job))_$$(basename $$job .sby); \
-	  echo "formal $$name"; \
-	  mkdir -p $(BUILD)/formal; \
-	  sby -f --prefix $(BUILD)/formal/$$name $$job; \
-	done
+	bash formal/run.sh $(BUILD)/formal
 
-# MUTANTS
+# PLANTED FAULTS
 mutants:
 	$(PYTHON) dv/mutants/run.py
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import os
 import re
 import shlex
 import subprocess
@@ -20,7 +21,7 @@ UNIT_BUILD_TIMEOUT_S = 900
 TOP_BUILD_TIMEOUT_S = 2400
 UNIT_RUN_TIMEOUT_S = 120
 TOP_RUN_TIMEOUT_S = 300
-VERILATOR_JOBS = "2"
+VERILATOR_JOBS = str(max(2, os.cpu_count() or 2))
 
 # Unit testbenches run for seconds, so their C++ is built with little optimisation to save build
 # time. The top-level harness keeps the default, because its tests run long.
@@ -188,6 +189,7 @@ def judge(test, status, output):
 def main():
     parser = argparse.ArgumentParser(description="Build and run the unit and top-level tests.")
     parser.add_argument("--filter", default="", help="run only tests whose name contains this")
+    parser.add_argument("--only", default="", help="run only the test of exactly this name")
     parser.add_argument("--vflags", default="", help="extra Verilator options for every build")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--jobs", type=int, default=1, help="testbench builds run at once")
@@ -196,7 +198,7 @@ def main():
     extra_flags = shlex.split(args.vflags)
     unit, unit_builds = unit_tests(extra_flags)
     top, top_builds = top_tests(extra_flags)
-    tests = [t for t in unit + top if args.filter in t.name]
+    tests = [t for t in unit + top if args.filter in t.name and args.only in ("", t.name)]
     builds = {**unit_builds, **top_builds}
     known = read_known_issues()
 
@@ -258,6 +260,8 @@ def main():
         sys.stdout.flush()
 
     print(f"{passed} passed, {failed} failed, {known_failed} known")
+    if build_failure and not passed:
+        return 2  # nothing ran: the planted-fault runner counts this as no kill
     return 1 if failed else 0
 
 
