@@ -1,0 +1,512 @@
+#include "ref_selftest.h"
+#include "traffic.h"
+
+namespace sbm {
+namespace {
+
+Source script(std::vector<Access> accesses) {
+  auto list = std::make_shared<std::deque<Access>>(accesses.begin(), accesses.end());
+  return [list](Access& access) {
+    if (list->empty()) return false;
+    access = list->front();
+    list->pop_front();
+    return true;
+  };
+}
+
+std::vector<uint32_t> random_pool(Draw& draw, size_t count) {
+  std::vector<uint32_t> pool;
+  for (size_t i = 0; i < count; i++) pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
+  return pool;
+}
+
+// REFERENCE MODEL SELF-TEST
+class RefModelSelftest : public Test {
+ public:
+  void start(Harness& h) override {
+    unsigned wrong = ref_model_selftest([&h](const std::string& line) { h.note("%s", line.c_str()); });
+    if (wrong) h.error("reference model self-test: %u cases judged wrongly", wrong);
+  }
+  bool done(Harness&) override { return true; }
+};
+SBM_REGISTER_TEST("ref_model_selftest", RefModelSelftest);
+
+// STREAMING
+// Each port writes 256-byte bursts along its own stream and reads back a burst it wrote earlier,
+// sometimes before that burst's B.
+class Streaming : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    for (int p = 0; p < kNumPorts; p++) {
+      auto draw = std::make_shared<Draw>(port_seed(h.seed(), p));
+      uint32_t base = uint32_t(draw->below(kBytes >> 12)) << 12;
+      auto n = std::make_shared<uint64_t>(0);
+      traffic_.set_source(p, [=](Access& access) {
+        uint64_t k = (*n)++;
+        if (k >= 800) return false;
+        uint64_t burst = k / 2;
+        if (k % 2 == 0) {
+          access = write_access(*draw, uint8_t(burst % 4), uint32_t((base + burst * 256) % kBytes), 7);
+        } else {
+          uint64_t back = burst - std::min<uint64_t>(burst, draw->below(4));
+          access = read_access(uint8_t(4 + back % 4), uint32_t((base + back * 256) % kBytes), 7);
+        }
+        return true;
+      });
+    }
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("streaming", Streaming);
+
+// LOCALITY
+class Locality : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    for (int p = 0; p < kNumPorts; p++) {
+      auto source = locality_mix(h.seed(), p);
+      auto left = std::make_shared<int>(3000);
+      traffic_.set_source(p, [=](Access& access) { return (*left)-- > 0 && source(access); });
+    }
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("locality", Locality);
+
+// RANDOM MIX
+// Half the traffic goes to a pool of 64 blocks that every port shares, so reads and writes of all
+// ports meet, the other half anywhere in the channel.
+class RandomMix : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    Draw draw(h.seed());
+    MixShape shared;
+    shared.pool = random_pool(draw, 64);
+    shared.count = 700;
+    shared.max_len = 3;
+    MixShape anywhere;
+    anywhere.count = 700;
+    anywhere.max_len = 7;
+    anywhere.partial = 0.2;
+    for (int p = 0; p < kNumPorts; p++) {
+      auto first = mix(h.seed(), p, shared);
+      auto second = mix(h.seed() + 1000, p, anywhere);
+      auto toggle = std::make_shared<bool>(false);
+      traffic_.set_source(p, [=](Access& access) {
+        *toggle = !*toggle;
+        if (*toggle ? first(access) : second(access)) return true;
+        return (*toggle ? second(access) : first(access));
+      });
+    }
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("random_mix", RandomMix);
+
+// READ AFTER WRITE
+// Full and partial writes to blocks of a few pages, each followed by reads of the same block from
+// every port, first right behind the write and then after its B.
+class RawForward : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    for (int round = 0; round < 24; round++) {
+      uint32_t page = block_address(draw.below(uint64_t(1) << 25));
+      std::vector<uint32_t> blocks = page_blocks(page);
+      std::vector<Access> per_port[kNumPorts];
+      for (int i = 0; i < 8; i++) {
+        uint32_t addr = blocks[draw.below(blocks.size())];
+        int writer = int(draw.below(kNumPorts));
+        uint32_t strobe = draw.below(2) ? 0xffffffffu : draw.strobe();
+        per_port[writer].push_back(write_access(draw, uint8_t(draw.below(kIdCount)), addr, 0, strobe));
+        for (int p = 0; p < kNumPorts; p++) per_port[p].push_back(read_access(uint8_t(draw.below(kIdCount)), addr));
+      }
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, script(per_port[p]));
+      settle(h, 20000, "round");
+      for (int p = 0; p < kNumPorts; p++) {
+        std::vector<Access> again;
+        for (const Access& access : per_port[p]) {
+          if (!access.write) again.push_back(access);
+        }
+        traffic_.set_source(p, script(again));
+      }
+      settle(h, 20000, "reads after B");
+    }
+  }
+};
+SBM_REGISTER_TEST("raw_forward", RawForward);
+
+// WRITE AFTER WRITE ACROSS PORTS
+// Every port writes the same 16 blocks with full and partial strobes while all ports read them.
+// Every 200 accesses the ports stop until their B returned, so B order pins the write order.
+class WawCrossPort : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    MixShape shape;
+    shape.pool = random_pool(draw, 16);
+    shape.write = 0.6;
+    shape.partial = 0.5;
+    shape.max_len = 0;
+    shape.count = 200;
+    for (int round = 0; round < 5; round++) {
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + uint64_t(round) * 7, p, shape));
+      settle(h, 50000, "round");
+    }
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("waw_cross_port", WawCrossPort);
+
+// PARTIAL WRITES IN ORDER
+// Port 0 writes two blocks with partial strobes only, each write a new byte pattern, while the
+// other ports read them all the time, so every read shows a byte merge of a prefix of port 0's writes.
+class RawPartialOrder : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    MixShape writes;
+    writes.pool = random_pool(draw, 2);
+    writes.write = 1.0;
+    writes.partial = 1.0;
+    writes.max_len = 0;
+    writes.count = 600;
+    MixShape reads = writes;
+    reads.write = 0.0;
+    reads.count = 800;
+    traffic_.set_source(0, mix(h.seed(), 0, writes));
+    for (int p = 1; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed(), p, reads));
+  }
+};
+SBM_REGISTER_TEST("raw_partial_order", RawPartialOrder);
+
+// SAME-ID READ MONOTONIC
+// A partial write makes the first read of a block wait for the DRAM; a full write then offers the
+// second read of the same ID a forward, and a third write lands while the first read still waits.
+class SameIdReadMonotonic : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    for (int round = 0; round < 40; round++) {
+      std::vector<Access> writer, reader, other;
+      std::vector<uint32_t> blocks = page_blocks(block_address(draw.below(uint64_t(1) << 25)));
+      for (int i = 0; i < 4; i++) {
+        uint32_t addr = blocks[draw.below(blocks.size())];
+        uint8_t id = uint8_t(draw.below(kIdCount));
+        writer.push_back(write_access(draw, 1, addr, 0, draw.strobe() | 1u));
+        reader.push_back(read_access(id, addr));
+        writer.push_back(write_access(draw, 2, addr));
+        reader.push_back(read_access(id, addr));
+        writer.push_back(write_access(draw, 3, addr));
+        reader.push_back(read_access(id, addr));
+        other.push_back(read_access(uint8_t(draw.below(kIdCount)), addr));
+      }
+      traffic_.set_source(0, script(writer));
+      traffic_.set_source(1, script(reader));
+      traffic_.set_source(2, script(other));
+      settle(h, 20000, "round");
+    }
+  }
+};
+SBM_REGISTER_TEST("same_id_read_monotonic", SameIdReadMonotonic);
+
+// ERRORS
+// DECERR and SLVERR bursts among normal traffic, and exclusive accesses that must get OKAY.
+class AxiErrors : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    MixShape shape;
+    shape.pool = random_pool(draw, 32);
+    shape.errors = 0.3;
+    shape.max_len = 7;
+    shape.count = 400;
+    for (int p = 0; p < kNumPorts; p++) {
+      auto source = mix(h.seed(), p, shape);
+      auto draw_lock = std::make_shared<Draw>(h.seed() * 31 + uint64_t(p));
+      traffic_.set_source(p, [=](Access& access) {
+        if (!source(access)) return false;
+        access.address.lock = draw_lock->below(4) == 0;
+        return true;
+      });
+    }
+  }
+};
+SBM_REGISTER_TEST("axi_errors", AxiErrors);
+
+// BACKPRESSURE
+// Random gaps on every valid and ready, then a stretch with RREADY and BREADY almost always low so
+// the return buffers and queues fill.
+class Backpressure : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    AxiKnobs gaps;
+    gaps.aw_valid = 0.5;
+    gaps.w_valid = 0.4;
+    gaps.ar_valid = 0.5;
+    gaps.bready = 0.3;
+    gaps.rready = 0.3;
+    knobs(h, gaps);
+    traffic_.set_limits(128, 128);
+    MixShape shape;
+    shape.pool = random_pool(draw, 128);
+    shape.max_len = 7;
+    shape.count = 600;
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed(), p, shape));
+    cycles(h, 4000);
+
+    AxiKnobs stuck = gaps;
+    stuck.bready = 0.01;
+    stuck.rready = 0.01;
+    knobs(h, stuck);
+    cycles(h, 4000);
+    knobs(h, gaps);
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("backpressure", Backpressure);
+
+// BURST SHAPES
+// INCR, WRAP and FIXED bursts of every size up to 16 beats, narrow beats with their AXI lanes and
+// partial strobes, on two pages so beats of one burst meet.
+class AxiBursts : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    MixShape shape;
+    shape.pool = page_blocks(block_address(draw.below(uint64_t(1) << 25)));
+    for (uint32_t addr : page_blocks(block_address(draw.below(uint64_t(1) << 25)))) shape.pool.push_back(addr);
+    shape.narrow = 0.5;
+    shape.wrap_fixed = 0.5;
+    shape.max_len = 15;
+    shape.partial = 0.4;
+    shape.count = 500;
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed(), p, shape));
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("axi_bursts", AxiBursts);
+
+// LONG NARROW BURSTS
+// INCR bursts of 129 to 256 narrow beats, so one burst needs more return slots of a pseudo-channel
+// than a port holds.
+class NarrowLongBursts : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    traffic_.set_limits(512, 512);
+    for (int p = 0; p < kNumPorts; p++) {
+      auto draw = std::make_shared<Draw>(h.seed() * 13 + uint64_t(p));
+      auto left = std::make_shared<int>(12);
+      traffic_.set_source(p, [=](Access& access) {
+        if ((*left)-- <= 0) return false;
+        uint8_t size = uint8_t(draw->below(3));
+        uint8_t len = uint8_t(128 + draw->below(128));
+        uint32_t addr = uint32_t(draw->below(kBytes >> 12)) << 12;
+        uint8_t id = uint8_t(draw->below(kIdCount));
+        if (draw->below(2)) {
+          access = read_access(id, addr, len, kBurstIncr, size);
+        } else {
+          access = write_access(*draw, id, addr, len, 0xffffffffu, kBurstIncr, size);
+          for (unsigned beat = 0; beat <= len; beat++) {
+            uint32_t bytes = 1u << size;
+            uint32_t lane = beat_address(access.address, beat) & 31;
+            access.strobe[beat] = uint32_t(((uint64_t(1) << bytes) - 1) << lane);
+          }
+        }
+        return true;
+      });
+    }
+  }
+};
+SBM_REGISTER_TEST("narrow_long_bursts", NarrowLongBursts);
+
+// RETURN PARTITION FULL
+// Port 0 holds RREADY low until its PC0 return partition is full of single beats of many IDs, then
+// asks for two-beat bursts whose first beat is in PC1 and whose second is in PC0.
+class RrPartitionFull : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    AxiKnobs held;
+    held.rready = 0.0;
+    h.axi(0).knobs() = held;
+    traffic_.set_limits(1024, 64);
+
+    std::vector<Access> port0;
+    for (int i = 0; i < 80; i++) {
+      uint32_t addr = block_address(draw.below(uint64_t(1) << 25) & ~uint64_t(1));   // PC0 blocks
+      port0.push_back(read_access(uint8_t(i % 48), addr));
+    }
+    for (int i = 0; i < 8; i++) {
+      uint32_t addr = block_address(draw.below(uint64_t(1) << 25) | 1);               // PC1 then PC0
+      port0.push_back(read_access(uint8_t(48 + i), addr, 1));
+    }
+    traffic_.set_source(0, script(port0));
+    MixShape others;
+    others.count = 300;
+    for (int p = 1; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed(), p, others));
+    cycles(h, 3000);
+
+    AxiKnobs open;
+    open.rready = 0.5;
+    h.axi(0).knobs() = open;
+  }
+};
+SBM_REGISTER_TEST("rr_partition_full", RrPartitionFull);
+
+// FORWARD SLOT REUSE
+// Port 0 keeps rewriting eight blocks with full strobes while port 1 writes anywhere and ports 2
+// and 3 read the eight blocks, so forwards race with writes that issue and slots that are handed to
+// new writes.
+class FwdSlotReuse : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    std::vector<uint32_t> pool = random_pool(draw, 8);
+    MixShape writes;
+    writes.pool = pool;
+    writes.write = 1.0;
+    writes.partial = 0.1;
+    writes.max_len = 0;
+    writes.count = 1500;
+    MixShape reads = writes;
+    reads.write = 0.0;
+    traffic_.set_limits(32, 64);
+    MixShape anywhere = writes;
+    anywhere.pool.clear();
+    traffic_.set_source(0, mix(h.seed(), 0, writes));
+    traffic_.set_source(1, mix(h.seed(), 1, anywhere));
+    traffic_.set_source(2, mix(h.seed(), 2, reads));
+    traffic_.set_source(3, mix(h.seed(), 3, reads));
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("fwd_slot_reuse", FwdSlotReuse);
+
+// FORWARD CREDITS AT RL 63
+// RL at its largest (tRTW raised to RL + 2 - WL), then reads forwarded back to back behind DRAM
+// reads of other blocks.
+class FwdCreditLongRl : public CheckedTest {
+  void run(Harness& h) override {
+    timing_.rl = 63;
+    timing_.rtw = timing_.rl + 2 - timing_.wl;
+    init(h);
+    Draw draw(h.seed());
+    std::vector<uint32_t> pool = random_pool(draw, 16);
+    MixShape writes;
+    writes.pool = pool;
+    writes.write = 1.0;
+    writes.partial = 0.0;
+    writes.max_len = 0;
+    writes.count = 1200;
+    MixShape reads = writes;
+    reads.write = 0.0;
+    reads.count = 2000;
+    MixShape far;
+    far.write = 0.0;
+    far.count = 600;
+    traffic_.set_limits(64, 64);
+    traffic_.set_source(0, mix(h.seed(), 0, writes));
+    traffic_.set_source(1, mix(h.seed(), 1, reads));
+    traffic_.set_source(2, mix(h.seed(), 2, reads));
+    traffic_.set_source(3, mix(h.seed(), 3, far));
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("fwd_credit_long_rl", FwdCreditLongRl);
+
+// PARTIAL WRITE THEN READ, WRITE QUEUE LOW
+// A lone partial write with a read of its block right behind it, so the only write batch trigger
+// is the waiting read.
+class RawPartialLowQueue : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    Draw draw(h.seed());
+    for (int round = 0; round < 40; round++) {
+      uint32_t addr = block_address(draw.below(uint64_t(1) << 25));
+      int writer = int(draw.below(kNumPorts));
+      int reader = int(draw.below(kNumPorts));
+      traffic_.clear_sources();
+      traffic_.set_source(writer, script({write_access(draw, uint8_t(draw.below(kIdCount)), addr, 0, draw.strobe() | 1u)}));
+      if (reader == writer) {
+        traffic_.set_source(writer, script({write_access(draw, 5, addr, 0, 0x0000ff00u), read_access(9, addr)}));
+      } else {
+        cycles(h, draw.below(4));
+        traffic_.set_source(reader, script({read_access(uint8_t(draw.below(kIdCount)), addr)}));
+      }
+      settle(h, 12000, "read behind a lone partial write");
+      cycles(h, draw.below(300));
+    }
+  }
+};
+SBM_REGISTER_TEST("raw_partial_low_queue", RawPartialLowQueue);
+
+// RESET IN MID-TRAFFIC
+// Reset lands in mid-traffic three times. In the first cycle after reset the test starts an APB
+// read and raises AXI requests, which must wait for INIT_DONE. Data written before a reset reads
+// back as zero.
+class ResetMidTraffic : public CheckedTest {
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    std::vector<uint32_t> pool = random_pool(draw, 32);
+    MixShape shape;
+    shape.pool = pool;
+    shape.max_len = 3;
+    for (int round = 0; round < 3; round++) {
+      if (round == 2) h.set_init_auto_start(true);
+      if (round == 0) {
+        init(h);
+      } else if (round == 1) {
+        h.start_init();
+        h.wait_init_done();
+      } else {
+        h.wait_init_done();
+      }
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + uint64_t(round), p, shape));
+      cycles(h, 1500 + draw.below(1500));
+
+      h.reset(int(draw.below(12)) + 1);
+      uint64_t released = h.cycle();
+      traffic_.clear_sources();
+      for (int p = 0; p < kNumPorts; p++) {
+        h.axi(p).read_incr(uint8_t(p), pool[draw.below(pool.size())], 1);
+        h.axi(p).write_block(uint8_t(p + 8), pool[draw.below(pool.size())], draw.block());
+      }
+      uint64_t handshakes = accepted();
+      uint32_t status = 0xffffffffu;
+      bool error = h.apb_read(reg::kStatus, status);
+      expect(h, h.cycle() == released + 2, "APB read in the first cycle after reset took %llu cycles",
+             (unsigned long long)(h.cycle() - released));
+      expect(h, !error && (status & reg::kStatusInitDone) == 0, "STATUS after reset reads 0x%x (PSLVERR %d)", status,
+             error);
+      cycles(h, 200);
+      expect(h, accepted() == handshakes, "AXI handshakes accepted before initialization");
+    }
+    h.set_init_auto_start(false);
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + 99, p, shape));
+    cycles(h, 2000);
+    for (int p = 0; p < kNumPorts; p++) {
+      MixShape reads = shape;
+      reads.write = 0;
+      reads.count = 64;
+      traffic_.set_source(p, mix(h.seed() + 77, p, reads));
+    }
+  }
+
+  uint64_t accepted() {
+    uint64_t count = 0;
+    for (int p = 0; p < kNumPorts; p++) {
+      count += harness().axi(p).aw_count() + harness().axi(p).w_count() + harness().axi(p).ar_count();
+    }
+    return count;
+  }
+};
+SBM_REGISTER_TEST("reset_mid_traffic", ResetMidTraffic);
+
+}  // namespace
+}  // namespace sbm

@@ -1,0 +1,606 @@
+#include "traffic.h"
+
+namespace sbm {
+namespace {
+
+// Single beats at random columns of one page
+Source page_traffic(uint64_t seed, int pc, int bank, int row, double write, unsigned gap = 0) {
+  auto draw = std::make_shared<Draw>(seed);
+  return [=](Access& access) {
+    uint32_t addr = page_address(pc, bank, row, int(draw->below(kNumCols)));
+    uint8_t id = uint8_t(draw->below(kIdCount));
+    bool is_write = write > 0 && double(draw->below(1000)) < write * 1000;
+    access = is_write ? write_access(*draw, id, addr) : read_access(id, addr);
+    access.gap = gap;
+    return true;
+  };
+}
+
+Source limited(Source source, uint64_t count) {
+  auto left = std::make_shared<uint64_t>(count);
+  return [=](Access& access) { return *left > 0 && (--*left, source(access)); };
+}
+
+// Counts row commands per bank and the cycle of the last power command
+class CommandLog : public Listener {
+ public:
+  void on_reset(uint64_t) override { clear(); }
+  void on_dram_cmd(const DramCommand& command) override {
+    if (command.pc < 0) {
+      if (command.op == DramOp::kSre) sre_cycle = command.cycle;
+      if (command.op == DramOp::kSrx) srx_cycle = command.cycle;
+      if (command.op == DramOp::kPde) pde++;
+      if (command.op == DramOp::kPdx) pdx++;
+      return;
+    }
+    if (command.op == DramOp::kAct) act[command.pc][command.bank]++;
+    if (command.op == DramOp::kRefPb) refpb[command.pc][command.bank]++;
+    if (command.op == DramOp::kRefAb) {
+      refab[command.pc]++;
+      refab_cycles[command.pc].push_back(command.cycle);
+    }
+  }
+  void clear() {
+    *this = CommandLog();
+  }
+  uint64_t act[kNumPc][kNumBanks] = {};
+  uint64_t refpb[kNumPc][kNumBanks] = {};
+  uint64_t refab[kNumPc] = {};
+  std::vector<uint64_t> refab_cycles[kNumPc];
+  uint64_t pde = 0, pdx = 0;
+  uint64_t sre_cycle = 0, srx_cycle = 0;
+};
+
+class PolicyTest : public CheckedTest {
+ protected:
+  void start(Harness& h) override {
+    h.add_listener(&log_);
+    CheckedTest::start(h);
+  }
+  CommandLog log_;
+};
+
+// REFRESH MID-RUN
+// All four ports keep hitting one page of PC0, with some writes, so the bank always has queued hits
+// and its refresh must turn urgent, close the page and clear the hits.
+class RefreshMidRun : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    Draw draw(h.seed());
+    int bank = int(draw.below(kNumBanks));
+    int row = int(draw.below(kNumRows));
+    traffic_.set_limits(16, 16);
+    for (int p = 0; p < kNumPorts; p++) {
+      traffic_.set_source(p, page_traffic(h.seed() * 8 + uint64_t(p), 0, bank, row, p == 3 ? 0.3 : 0.0));
+    }
+    cycles(h, 24000);
+    traffic_.stop();
+    uint64_t rounds = 24000 * 4 / h.timing().refi;
+    expect(h, log_.refpb[0][bank] + 1 >= rounds,
+           "PC0 bank %d refreshed %llu times in %llu refresh rounds under continuous hits", bank,
+           (unsigned long long)log_.refpb[0][bank], (unsigned long long)rounds);
+    h.note("PC0 bank %d: %llu REFPB, %llu ACT", bank, (unsigned long long)log_.refpb[0][bank],
+           (unsigned long long)log_.act[0][bank]);
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("refresh_mid_run", RefreshMidRun);
+
+// ALL-BANK REFRESH
+// Streaming reads and a random mix in all-bank mode. The pseudo-channels must refresh in the same
+// cycle, and the bus use of the window is reported.
+class RefreshAllBank : public PolicyTest {
+  void run(Harness& h) override {
+    refresh_.all_bank = true;
+    read_delay_ = 0;
+    init(h);
+    latency_.set_enabled(false);
+    for (int p = 0; p < 2; p++) traffic_.set_source(p, streaming_reads(h.seed(), p));
+    MixShape shape;
+    for (int p = 2; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed(), p, shape));
+    cycles(h, 2000);
+    dfi_.restart();
+    cycles(h, 20000);
+    double busy = double(dfi_.busy_phases()) / (2.0 * 4 * 20000);
+    traffic_.stop();
+    h.note("all-bank mode: %.1f%% of DFI data phases busy, REFAB PC0 %llu PC1 %llu", 100 * busy,
+           (unsigned long long)log_.refab[0], (unsigned long long)log_.refab[1]);
+    expect(h, log_.refab[0] > 0 && log_.refab_cycles[0] == log_.refab_cycles[1],
+           "REFAB of the two pseudo-channels not in the same cycles (%zu and %zu commands)",
+           log_.refab_cycles[0].size(), log_.refab_cycles[1].size());
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("refresh_all_bank", RefreshAllBank);
+
+// DIRECTION SWITCH ON ONE PAGE
+// 56 writes and 64 reads to one page arrive together, enough for a watermark write batch in the
+// middle of the reads. Both queues hold hits at every switch, so the page must stay open.
+class SwitchSplitPage : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    for (int round = 0; round < 10; round++) {
+      int pc = int(draw.below(kNumPc));
+      int bank = int(draw.below(kNumBanks));
+      int row = int(draw.below(kNumRows));
+      log_.clear();
+      for (int p = 0; p < kNumPorts; p++) {
+        bool writer = p < 2;
+        traffic_.set_source(p, limited(page_traffic(h.seed() * 64 + uint64_t(round * 4 + p), pc, bank, row,
+                                                    writer ? 1.0 : 0.0),
+                                       writer ? 28 : 32));
+      }
+      settle(h, 20000, "round");
+      expect(h, log_.act[pc][bank] <= 1 + log_.refpb[pc][bank],
+             "round %d: PC%d bank %d opened %llu times for one page (%llu refreshes)", round, pc, bank,
+             (unsigned long long)log_.act[pc][bank], (unsigned long long)log_.refpb[pc][bank]);
+      cycles(h, 50);
+    }
+  }
+};
+SBM_REGISTER_TEST("switch_split_page", SwitchSplitPage);
+
+// BYPASS WITH THE OLDEST ENTRY IN ANOTHER BANK
+// Ports 0 and 1 hit page X of bank b, port 2 hits page Z1 of bank c. Every 500 cycles port 3 reads
+// bank c at row Z2 and then bank b at row Y, so the oldest entry waits in bank c while the count of
+// the bank b conflict saturates.
+class BypassOldestOtherBank : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    bypass_.attach(h, dfi_);
+    bypass_.watch_port(3);
+    bypass_.set_limit(8);
+    h.add_listener(&bypass_);
+    Draw draw(h.seed());
+    int b = int(draw.below(kNumBanks));
+    int c = (b + 1 + int(draw.below(kNumBanks - 1))) % kNumBanks;
+    int x = int(draw.below(kNumRows));
+    int z1 = int(draw.below(kNumRows));
+    traffic_.set_limits(16, 16);
+    traffic_.set_source(0, page_traffic(h.seed() * 4, 0, b, x, 0));
+    traffic_.set_source(1, page_traffic(h.seed() * 4 + 1, 0, b, x, 0));
+    traffic_.set_source(2, page_traffic(h.seed() * 4 + 2, 0, c, z1, 0));
+    auto victim_draw = std::make_shared<Draw>(h.seed() * 4 + 3);
+    auto count = std::make_shared<int>(0);
+    traffic_.set_source(3, [=](Access& access) {
+      if (*count >= 80) return false;
+      bool first = (*count)++ % 2 == 0;
+      int row = int(victim_draw->below(kNumRows));
+      if (row == (first ? z1 : x)) row = (row + 1) % kNumRows;
+      access = read_access(uint8_t(*count % 64), page_address(0, first ? c : b, row, int(victim_draw->below(kNumCols))));
+      access.gap = first ? 0 : 500;
+      return true;
+    });
+    cycles(h, 21000);
+    traffic_.stop();
+    h.note("bypass: %llu port 3 reads checked, most bypasses %u (limit 8)", (unsigned long long)bypass_.checked(),
+           bypass_.worst());
+    expect(h, bypass_.checked() >= 60, "only %llu port 3 reads were matched to their RD",
+           (unsigned long long)bypass_.checked());
+  }
+  BypassChecker bypass_;
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("bypass_oldest_other_bank", BypassOldestOtherBank);
+
+// FULL WRITE QUEUE UNDER READ HITS
+// Ports 0 and 1 write 512 blocks far faster than a write batch drains them while ports 2 and 3
+// stream read hits to one page. Every block is read back at the end.
+class WqFullReadHits : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    Draw draw(h.seed());
+    std::vector<uint32_t> pool;
+    for (int i = 0; i < 512; i++) pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
+    MixShape writes;
+    writes.pool = pool;
+    writes.write = 1.0;
+    writes.partial = 0.2;
+    writes.max_len = 0;
+    writes.count = 2500;
+    traffic_.set_limits(32, 512);
+    traffic_.set_source(0, mix(h.seed(), 0, writes));
+    traffic_.set_source(1, mix(h.seed(), 1, writes));
+    int bank = int(draw.below(kNumBanks));
+    int row = int(draw.below(kNumRows));
+    traffic_.set_source(2, page_traffic(h.seed() * 4 + 2, 0, bank, row, 0));
+    traffic_.set_source(3, page_traffic(h.seed() * 4 + 3, 0, bank, row, 0));
+    cycles(h, 12000);
+    traffic_.stop();
+    settle(h, 50000, "writes under read hits");
+
+    MixShape back;
+    back.pool = pool;
+    back.write = 0.0;
+    back.max_len = 0;
+    back.count = 256;
+    traffic_.clear_sources();
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + 5, p, back));
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("wq_full_read_hits", WqFullReadHits);
+
+// POWER-DOWN WITH PAGES OPEN
+// Open mode leaves pages open after each burst of traffic, and the idle power-down must close them
+// first. The last idle stretch is long enough that refresh must wake the channel.
+class PdPagesOpen : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeOpen, 8));
+    h.apb_write_ok(reg::kPower, reg::power(true, 32));
+    Draw draw(h.seed());
+    MixShape shape;
+    shape.pool = page_blocks(block_address(draw.below(uint64_t(1) << 25)));
+    for (int i = 0; i < 3; i++) {
+      for (uint32_t addr : page_blocks(block_address(draw.below(uint64_t(1) << 25)))) shape.pool.push_back(addr);
+    }
+    shape.count = 60;
+    for (int round = 0; round < 6; round++) {
+      uint64_t entries = log_.pde;
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + uint64_t(round), p, shape));
+      settle(h, 20000, "round");
+      // Refresh may wake the channel at any time, so PD_ACTIVE is polled through the idle stretch
+      int idle = round == 5 ? 6000 : 600;
+      bool seen = false;
+      for (int waited = 0; waited < idle; waited += 50) {
+        cycles(h, 50);
+        seen |= (h.apb_read(reg::kStatus) & reg::kStatusPdActive) != 0;
+      }
+      expect(h, log_.pde > entries, "round %d: no power-down entry in %d idle cycles", round, idle);
+      expect(h, seen, "round %d: STATUS.PD_ACTIVE never set in %d idle cycles", round, idle);
+    }
+    h.note("power-down entries %llu, exits %llu", (unsigned long long)log_.pde, (unsigned long long)log_.pdx);
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("pd_pages_open", PdPagesOpen);
+
+// SELF-REFRESH UNDER TRAFFIC
+// Every port streams reads and writes when SR_REQ is set. SRE must follow within the bound, the
+// channel stays in self-refresh for several refresh intervals and traffic resumes after the exit.
+class SrUnderTraffic : public PolicyTest {
+ protected:
+  void enter_and_leave(Harness& h, uint64_t stay) {
+    h.apb_write_ok(reg::kCtrl, reg::kCtrlSrReq);
+    uint64_t requested = h.cycle() - 1;
+    log_.sre_cycle = 0;
+    for (uint64_t i = 0; i < kSelfRefreshBound + 200 && !log_.sre_cycle; i++) cycles(h, 1);
+    expect(h, log_.sre_cycle && log_.sre_cycle - requested <= kSelfRefreshBound,
+           "SRE %s %llu cycles after the SR_REQ write (bound %llu)", log_.sre_cycle ? "placed" : "not placed in",
+           (unsigned long long)(log_.sre_cycle ? log_.sre_cycle - requested : kSelfRefreshBound + 200),
+           (unsigned long long)kSelfRefreshBound);
+    if (log_.sre_cycle) h.note("SRE %llu cycles after SR_REQ", (unsigned long long)(log_.sre_cycle - requested));
+    uint32_t status = h.apb_read(reg::kStatus);
+    expect(h, (status & reg::kStatusSrActive) != 0, "STATUS 0x%x in self-refresh, SR_ACTIVE not set", status);
+    cycles(h, stay);
+    h.apb_write_ok(reg::kCtrl, 0);
+    cycles(h, 400);
+    expect(h, log_.srx_cycle > log_.sre_cycle, "no SRX after SR_REQ was cleared");
+    status = h.apb_read(reg::kStatus);
+    expect(h, (status & reg::kStatusSrActive) == 0, "STATUS 0x%x after exit, SR_ACTIVE still set", status);
+  }
+
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    for (int p = 0; p < 2; p++) traffic_.set_source(p, streaming_reads(h.seed(), p));
+    MixShape shape;
+    shape.pool.clear();
+    for (int i = 0; i < 256; i++) shape.pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
+    shape.max_len = 7;
+    for (int p = 2; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed(), p, shape));
+    cycles(h, 4000);
+    enter_and_leave(h, 8000);
+    cycles(h, 3000);
+    enter_and_leave(h, 1000);
+    cycles(h, 2000);
+    traffic_.stop();
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("sr_under_traffic", SrUnderTraffic);
+
+// SELF-REFRESH WITH READS WAITING ON PARTIAL WRITES
+class SrDrain : public SrUnderTraffic {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    for (int round = 0; round < 6; round++) {
+      for (int p = 0; p < kNumPorts; p++) {
+        std::vector<Access> list;
+        for (int i = 0; i < 6; i++) {
+          uint32_t addr = block_address(draw.below(uint64_t(1) << 25));
+          list.push_back(write_access(draw, uint8_t(draw.below(kIdCount)), addr, 0, draw.strobe() & 0x7fffffffu));
+          list.push_back(read_access(uint8_t(draw.below(kIdCount)), addr));
+        }
+        auto queue = std::make_shared<std::deque<Access>>(list.begin(), list.end());
+        traffic_.set_source(p, [queue](Access& access) {
+          if (queue->empty()) return false;
+          access = queue->front();
+          queue->pop_front();
+          return true;
+        });
+      }
+      cycles(h, 6);
+      enter_and_leave(h, 300);
+      settle(h, 20000, "after self-refresh");
+    }
+  }
+};
+SBM_REGISTER_TEST("sr_drain", SrDrain);
+
+// READS GET THEIR TURN BETWEEN WRITE BATCHES
+// Port 0 fills the write queue, ports 1 and 2 add partial writes that reads wait on, and random
+// reads keep reads eligible all the time. No write goes to a block that is read with a full mask,
+// so no read is forwarded and every read of a batch shows as an RD on the DFI.
+class BatchReadTurn : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    dfi_.on_column = [this, &h](const DramCommand& command, int row) { column(h, command, row); };
+    Draw draw(h.seed());
+    std::vector<uint32_t> pool;
+    for (int i = 0; i < 64; i++) pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
+    traffic_.set_limits(64, 64);
+
+    MixShape fill;
+    fill.write = 1.0;
+    fill.partial = 0.0;
+    fill.max_len = 0;
+    traffic_.set_source(0, mix(h.seed(), 0, fill));
+    for (int p = 1; p < 3; p++) {
+      auto draw_port = std::make_shared<Draw>(h.seed() * 5 + uint64_t(p));
+      traffic_.set_source(p, [=](Access& access) {
+        uint32_t addr = pool[draw_port->below(pool.size())];
+        uint8_t id = uint8_t(draw_port->below(kIdCount));
+        switch (draw_port->below(3)) {
+          case 0:
+            access = write_access(*draw_port, id, addr, 0, draw_port->strobe() & 0x7fffffffu);
+            break;
+          case 1:
+            access = read_access(id, addr);
+            break;
+          default:
+            access = read_access(id, block_address(draw_port->below(uint64_t(1) << 25)));
+            break;
+        }
+        return true;
+      });
+    }
+    MixShape reads;
+    reads.write = 0.0;
+    reads.max_len = 0;
+    traffic_.set_source(3, mix(h.seed(), 3, reads));
+    cycles(h, 15000);
+    active_ = false;
+    traffic_.stop();
+    for (int pc = 0; pc < kNumPc; pc++) {
+      h.note("PC%d: %llu write batches, shortest read batch between them %llu reads, longest write batch %llu", pc,
+             (unsigned long long)batches_[pc], (unsigned long long)shortest_[pc], (unsigned long long)longest_[pc]);
+    }
+    expect(h, batches_[0] + batches_[1] >= 4, "only %llu write batches seen", (unsigned long long)(batches_[0] + batches_[1]));
+  }
+
+  // Port 3 reads blocks nobody writes, so once queued they are eligible until their RD
+  void on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) override {
+    if (port == 3) waiting_[map_.location(burst.address.addr)].push_back(cycle);
+  }
+
+  // Port 3 reads that entered the queue for sure (8 cycles after AR) and have no RD yet
+  size_t eligible(int pc, uint64_t now) const {
+    size_t count = 0;
+    for (const auto& entry : waiting_) {
+      if (location_pc(entry.first) != pc) continue;
+      for (uint64_t ar : entry.second) count += ar + 8 <= now;
+    }
+    return count;
+  }
+
+  void column(Harness& h, const DramCommand& command, int row) {
+    int pc = command.pc;
+    if (command.op == DramOp::kRd && row >= 0) {
+      uint32_t location = uint32_t(pc) << 24 | uint32_t(command.bank) << 20 | uint32_t(row) << 5 | uint32_t(command.col);
+      auto found = waiting_.find(location);
+      if (found != waiting_.end()) {
+        found->second.pop_front();
+        if (found->second.empty()) waiting_.erase(found);
+      }
+    }
+    if (!active_) return;
+    bool write = command.op == DramOp::kWr;
+    if (write) {
+      if (!in_write_[pc]) {
+        size_t ready = eligible(pc, command.cycle);
+        if (batches_[pc] > 0 && reads_[pc] < 16 && ready > 0) {
+          h.error("PC%d: write batch %llu started at cycle %llu after %llu reads of the read batch (MIN_READ_BATCH "
+                  "16) while %zu reads of unwritten blocks had waited at least 8 cycles since AR",
+                  pc, (unsigned long long)batches_[pc] + 1, (unsigned long long)command.cycle,
+                  (unsigned long long)reads_[pc], ready);
+        }
+        if (batches_[pc] > 0) shortest_[pc] = std::min(shortest_[pc], reads_[pc]);
+        batches_[pc]++;
+        in_write_[pc] = true;
+        writes_[pc] = 0;
+      }
+      writes_[pc]++;
+      longest_[pc] = std::max(longest_[pc], writes_[pc]);
+      if (writes_[pc] == 33) {
+        h.error("PC%d: write batch %llu issued more than MAX_WRITE_BATCH (32) writes with reads queued", pc,
+                (unsigned long long)batches_[pc]);
+      }
+    } else {
+      if (in_write_[pc]) reads_[pc] = 0;
+      in_write_[pc] = false;
+      reads_[pc]++;
+    }
+  }
+
+  AddressMap map_ = AddressMap::defaults();
+  std::map<uint32_t, std::deque<uint64_t>> waiting_;
+  bool active_ = true;
+  bool in_write_[kNumPc] = {};
+  uint64_t reads_[kNumPc] = {};
+  uint64_t writes_[kNumPc] = {};
+  uint64_t batches_[kNumPc] = {};
+  uint64_t shortest_[kNumPc] = {~uint64_t(0), ~uint64_t(0)};
+  uint64_t longest_[kNumPc] = {};
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("batch_read_turn", BatchReadTurn);
+
+// WRITE-SATURATED QUEUE WITH SPARSE READS
+class WriteSaturatedSparseReads : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    MixShape fill;
+    fill.write = 1.0;
+    fill.partial = 0.0;
+    fill.max_len = 3;
+    for (int p = 0; p < 3; p++) traffic_.set_source(p, mix(h.seed(), p, fill));
+    auto draw = std::make_shared<Draw>(h.seed() * 3);
+    traffic_.set_source(3, [=](Access& access) {
+      access = read_access(uint8_t(draw->below(kIdCount)), block_address(draw->below(uint64_t(1) << 25)));
+      access.gap = 200;
+      return true;
+    });
+    cycles(h, 20000);
+    traffic_.stop();
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("write_saturated_sparse_reads", WriteSaturatedSparseReads);
+
+// RUNS ENDING WHILE NEW HITS ARRIVE
+// Short runs of two to six accesses to eight pages in four banks, with gaps of up to 40 cycles, so
+// runs often end in the cycle a new request for the same page arrives.
+class RunEndNewHits : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    Draw draw(h.seed());
+    std::vector<std::array<int, 3>> pages;
+    for (int i = 0; i < 8; i++) pages.push_back({int(draw.below(kNumPc)), int(i % 4) * 4 + int(draw.below(4)),
+                                                int(draw.below(kNumRows))});
+    for (int p = 0; p < kNumPorts; p++) {
+      auto state = std::make_shared<std::pair<Draw, int>>(Draw(h.seed() * 17 + uint64_t(p)), 0);
+      auto page = std::make_shared<size_t>(0);
+      traffic_.set_source(p, [=](Access& access) {
+        Draw& d = state->first;
+        if (state->second == 0) {
+          *page = d.below(pages.size());
+          state->second = 2 + int(d.below(5));
+        }
+        const auto& target = pages[*page];
+        uint32_t addr = page_address(target[0], target[1], target[2], int(d.below(kNumCols)));
+        uint8_t id = uint8_t(d.below(kIdCount));
+        access = d.below(4) ? read_access(id, addr) : write_access(d, id, addr);
+        access.gap = --state->second == 0 ? unsigned(d.below(41)) : 0;
+        return true;
+      });
+    }
+    cycles(h, 20000);
+    traffic_.stop();
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("run_end_new_hits", RunEndNewHits);
+
+// READ CONFLICT ON A PAGE HELD BY WRITE HITS
+// Port 0 reads page X of bank b now and then, port 1 queues a few writes to X, port 2 reads bank b
+// at other rows and port 3 keeps other banks busy with reads. Port 2 must not starve.
+class AdaptivePreOtherHit : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    Draw draw(h.seed());
+    int pc = int(draw.below(kNumPc));
+    int b = int(draw.below(kNumBanks));
+    int x = int(draw.below(kNumRows));
+    traffic_.set_source(0, page_traffic(h.seed() * 4, pc, b, x, 0.0, 40));
+    traffic_.set_source(1, page_traffic(h.seed() * 4 + 1, pc, b, x, 1.0, 30));
+    auto conflict = std::make_shared<Draw>(h.seed() * 4 + 2);
+    traffic_.set_source(2, [=](Access& access) {
+      int row = int(conflict->below(kNumRows));
+      if (row == x) row = (row + 1) % kNumRows;
+      access = read_access(uint8_t(conflict->below(kIdCount)), page_address(pc, b, row, int(conflict->below(kNumCols))));
+      access.gap = 100;
+      return true;
+    });
+    MixShape reads;
+    reads.write = 0.0;
+    reads.max_len = 0;
+    traffic_.set_source(3, mix(h.seed(), 3, reads));
+    cycles(h, 20000);
+    traffic_.stop();
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("adaptive_pre_other_hit", AdaptivePreOtherHit);
+
+// POLICY MODES
+// The same locality traffic in closed, open and adaptive mode, checking the auto-precharge bit of
+// every column.
+class PolicyModes : public PolicyTest {
+  void run(Harness& h) override {
+    const uint32_t modes[3] = {reg::kModeClosed, reg::kModeOpen, reg::kModeAdaptive};
+    for (int index = 0; index < 3; index++) {
+      if (index > 0) h.reset();
+      init(h);
+      h.apb_write_ok(reg::kPolicy, reg::policy(modes[index], 8));
+      traffic_.clear_sources();
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, limited(locality_mix(h.seed(), p), 600));
+      dfi_.on_column = [&h, mode = modes[index], shown = 0](const DramCommand& command, int row) mutable {
+        if (mode == reg::kModeOpen && command.ap && shown++ < 3) {
+          h.note("open mode: %s with auto-precharge at cycle %llu phase %d, PC%d bank %d row %d col %d",
+                 dram_op_name(command.op), (unsigned long long)command.cycle, command.phase, command.pc,
+                 command.bank, row, command.col);
+        }
+      };
+      dfi_.restart();
+      settle(h, 50000, "round");
+      uint64_t columns = dfi_.columns(), ap = dfi_.auto_precharges();
+      h.note("mode %u: %llu columns, %llu with auto-precharge, %llu ACT", modes[index], (unsigned long long)columns,
+             (unsigned long long)ap, (unsigned long long)dfi_.activates());
+      if (modes[index] == reg::kModeClosed) expect(h, ap == columns, "closed mode: %llu of %llu columns without auto-precharge", (unsigned long long)(columns - ap), (unsigned long long)columns);
+      if (modes[index] == reg::kModeOpen) expect(h, ap == 0, "open mode: %llu columns with auto-precharge", (unsigned long long)ap);
+      if (modes[index] == reg::kModeAdaptive) expect(h, ap > 0 && ap < columns, "adaptive mode: %llu of %llu columns with auto-precharge", (unsigned long long)ap, (unsigned long long)columns);
+    }
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("policy_modes", PolicyModes);
+
+// WORST-CASE LATENCY
+// Reads and writes of every port to random rows of one bank.
+class LatencyWorst : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    Draw draw(h.seed());
+    int pc = int(draw.below(kNumPc));
+    int bank = int(draw.below(kNumBanks));
+    for (int p = 0; p < kNumPorts; p++) {
+      auto d = std::make_shared<Draw>(h.seed() * 9 + uint64_t(p));
+      traffic_.set_source(p, [=](Access& access) {
+        uint32_t addr = page_address(pc, bank, int(d->below(kNumRows)), int(d->below(kNumCols)));
+        uint8_t id = uint8_t(d->below(kIdCount));
+        access = d->below(3) ? read_access(id, addr) : write_access(*d, id, addr);
+        return true;
+      });
+    }
+    cycles(h, 20000);
+    traffic_.stop();
+    h.note("one-bank traffic: worst read latency %llu cycles (bound %llu)", (unsigned long long)latency_.worst(),
+           (unsigned long long)kLatencyBound);
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("latency_worst", LatencyWorst);
+
+}  // namespace
+}  // namespace sbm

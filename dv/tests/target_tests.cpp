@@ -1,0 +1,184 @@
+#include "traffic.h"
+
+namespace sbm {
+namespace {
+
+constexpr uint64_t kWarmUp = 2000;
+constexpr uint64_t kWindow = 20000;
+
+// Shared by the four targets: default registers, D = 0, all ready signals high, and a warm-up
+// counted from the first AR or AW handshake.
+class TargetTest : public CheckedTest {
+ public:
+  TargetTest() { read_delay_ = 0; }
+
+  void on_aw(uint64_t cycle, int, const AxiWriteBurst&) override { first_handshake(cycle); }
+  void on_ar(uint64_t cycle, int, const AxiReadBurst&) override { first_handshake(cycle); }
+  uint64_t budget() const override { return 600000; }
+
+ protected:
+  struct Window {
+    uint64_t busy = 0;
+    uint64_t activates = 0;
+    uint64_t read_beats = 0;
+    uint64_t write_beats = 0;
+    uint64_t beats() const { return read_beats + write_beats; }
+  };
+
+  void first_handshake(uint64_t cycle) {
+    if (!first_) first_ = cycle;
+  }
+
+  // Resets for every run after the first, sets the mode, runs warm-up and window
+  Window measure(Harness& h, uint32_t mode, unsigned bypass_limit, const std::function<Source(int)>& source) {
+    if (runs_++ > 0) h.reset();
+    traffic_.clear_sources();
+    init(h);
+    latency_.set_enabled(true);
+    h.apb_write_ok(reg::kPolicy, reg::policy(mode, bypass_limit));
+    first_ = 0;
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, source(p));
+    while (!first_ && h.cycle() < 1000000) cycles(h, 1);
+    while (h.cycle() < first_ + kWarmUp) cycles(h, 1);
+
+    Window window;
+    uint64_t reads = traffic_.read_beats_done(), writes = traffic_.write_beats_done();
+    dfi_.restart();
+    cycles(h, kWindow);
+    window.busy = dfi_.busy_phases();
+    window.activates = dfi_.activates();
+    window.read_beats = traffic_.read_beats_done() - reads;
+    window.write_beats = traffic_.write_beats_done() - writes;
+    traffic_.stop();
+    return window;
+  }
+
+  uint64_t first_ = 0;
+  int runs_ = 0;
+};
+
+// TARGET 1: STREAMING READS
+class PerfStream : public TargetTest {
+  void run(Harness& h) override {
+    uint64_t seed = h.seed();
+    Window window = measure(h, reg::kModeAdaptive, 8, [seed](int p) { return streaming_reads(seed, p); });
+    double busy = double(window.busy) / (kNumPc * kNumPhases * double(kWindow));
+    h.note("target 1, streaming reads: %.2f%% of DFI data phases busy (%llu of %llu), required at least 85%%",
+           100 * busy, (unsigned long long)window.busy, (unsigned long long)(kNumPc * kNumPhases * kWindow));
+    expect(h, busy >= 0.85, "target 1 missed: %.2f%% of DFI data phases busy, required at least 85%%", 100 * busy);
+
+    uint32_t counted = h.apb_read(reg::kCntBusy) + h.apb_read(reg::kCntBusy + 16);
+    h.note("cross-check: CNT_BUSY of both pseudo-channels reads %u phases since reset", counted);
+  }
+};
+SBM_REGISTER_TEST("perf_stream", PerfStream);
+
+// TARGET 2: TEMPORAL-LOCALITY MIX
+class PerfLocality : public TargetTest {
+  void run(Harness& h) override {
+    uint64_t seed = h.seed();
+    auto source = [seed](int p) { return locality_mix(seed, p); };
+    Window closed = measure(h, reg::kModeClosed, 8, source);
+    Window adaptive = measure(h, reg::kModeAdaptive, 8, source);
+    double closed_rate = double(closed.activates) / double(std::max<uint64_t>(closed.beats(), 1));
+    double adaptive_rate = double(adaptive.activates) / double(std::max<uint64_t>(adaptive.beats(), 1));
+    double activate_ratio = adaptive_rate / closed_rate;
+    double throughput = double(adaptive.beats()) / double(std::max<uint64_t>(closed.beats(), 1));
+    h.note("closed mode: %llu beats, %llu ACT; adaptive mode: %llu beats, %llu ACT",
+           (unsigned long long)closed.beats(), (unsigned long long)closed.activates,
+           (unsigned long long)adaptive.beats(), (unsigned long long)adaptive.activates);
+    h.note("target 2, locality mix: activates per beat %.1f%% of closed mode (required at most 40%%), "
+           "throughput %.3f times closed mode (required at least 1.3)",
+           100 * activate_ratio, throughput);
+    expect(h, activate_ratio <= 0.40, "target 2 missed: activates per beat %.1f%% of closed mode, required at most 40%%",
+           100 * activate_ratio);
+    expect(h, throughput >= 1.3, "target 2 missed: throughput %.3f times closed mode, required at least 1.3",
+           throughput);
+  }
+};
+SBM_REGISTER_TEST("perf_locality", PerfLocality);
+
+// TARGET 3: UNIFORM RANDOM READS
+class PerfRandom : public TargetTest {
+  void run(Harness& h) override {
+    uint64_t seed = h.seed();
+    auto source = [seed](int p) { return uniform_reads(seed, p); };
+    Window closed = measure(h, reg::kModeClosed, 8, source);
+    Window adaptive = measure(h, reg::kModeAdaptive, 8, source);
+    double ratio = double(adaptive.read_beats) / double(std::max<uint64_t>(closed.read_beats, 1));
+    h.note("target 3, uniform random reads: adaptive %llu beats, closed %llu beats, ratio %.2f%% (required at "
+           "least 97%%)",
+           (unsigned long long)adaptive.read_beats, (unsigned long long)closed.read_beats, 100 * ratio);
+    expect(h, ratio >= 0.97, "target 3 missed: adaptive mode returns %.2f%% of the read beats of closed mode, "
+           "required at least 97%%", 100 * ratio);
+  }
+};
+SBM_REGISTER_TEST("perf_random", PerfRandom);
+
+// TARGET 4: BYPASS LIMIT AND LATENCY
+// Ports 0 to 2 keep 16 single-beat reads each on random columns of page (PC0, bank b, row X).
+// Every 1,000 cycles port 3 reads bank b at another row, 50 times. Each limit is its own test so
+// that every run stays near a minute.
+template <unsigned kLimit>
+class BypassLimit : public TargetTest {
+  void run(Harness& h) override {
+    h.add_listener(&bypass_);
+    bypass_.attach(h, dfi_);
+    bypass_.watch_port(3);
+    Draw draw(h.seed());
+    int bank = int(draw.below(kNumBanks));
+    int row = int(draw.below(kNumRows));
+    for (unsigned limit : {kLimit}) {
+      if (runs_++ > 0) h.reset();
+      traffic_.clear_sources();
+      init(h);
+      h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeAdaptive, limit));
+      // The bound of the specification counts 8 younger hits, so it holds only up to that limit
+      latency_.set_enabled(limit <= 8);
+      bypass_.set_limit(limit);
+      uint64_t checked = bypass_.checked();
+      traffic_.set_limits(16, 16);
+      for (int p = 0; p < 3; p++) {
+        auto d = std::make_shared<Draw>(port_seed(h.seed(), p) + limit * 1000);
+        traffic_.set_source(p, [=](Access& access) {
+          access = read_access(uint8_t(d->below(kIdCount)), page_address(0, bank, row, int(d->below(kNumCols))));
+          return true;
+        });
+      }
+      auto d = std::make_shared<Draw>(port_seed(h.seed(), 3) + limit * 1000);
+      auto left = std::make_shared<int>(50);
+      traffic_.set_source(3, [=](Access& access) {
+        if ((*left)-- <= 0) return false;
+        int other = int(d->below(kNumRows - 1));
+        if (other >= row) other++;
+        access = read_access(uint8_t(d->below(kIdCount)), page_address(0, bank, other, int(d->below(kNumCols))));
+        access.gap = 1000;
+        return true;
+      });
+      cycles(h, 50 * 1000 + 500);
+      traffic_.stop();
+      settle(h, 20000, "bypass run");
+      uint64_t matched = bypass_.checked() - checked;
+      h.note("target 4, BYPASS_LIMIT %u: %llu port 3 reads, most younger hits before one of them %u (required at "
+             "most %u), worst latency so far %llu cycles",
+             limit, (unsigned long long)matched, bypass_.worst(), limit, (unsigned long long)latency_.worst());
+      expect(h, matched == 50, "limit %u: %llu of 50 port 3 reads matched to their RD", limit,
+             (unsigned long long)matched);
+      bypass_ = BypassChecker();
+      bypass_.attach(h, dfi_);
+      bypass_.watch_port(3);
+    }
+  }
+  BypassChecker bypass_;
+};
+using BypassLimit1 = BypassLimit<1>;
+using BypassLimit4 = BypassLimit<4>;
+using BypassLimit8 = BypassLimit<8>;
+using BypassLimit15 = BypassLimit<15>;
+SBM_REGISTER_TEST("bypass_limit_1", BypassLimit1);
+SBM_REGISTER_TEST("bypass_limit_4", BypassLimit4);
+SBM_REGISTER_TEST("bypass_limit_8", BypassLimit8);
+SBM_REGISTER_TEST("bypass_limit_15", BypassLimit15);
+
+}  // namespace
+}  // namespace sbm

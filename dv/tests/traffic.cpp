@@ -1,0 +1,499 @@
+#include "traffic.h"
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+
+#include "Vsbm_top.h"
+
+namespace sbm {
+
+// DRAWS
+
+Block Draw::block() {
+  Block block;
+  for (int word = 0; word < kBlockBytes / 8; word++) {
+    uint64_t value = rng_();
+    for (int byte = 0; byte < 8; byte++) block[word * 8 + byte] = uint8_t(value >> (8 * byte));
+  }
+  return block;
+}
+
+uint32_t Draw::strobe() {
+  switch (below(4)) {
+    case 0:
+      return uint32_t(rng_());
+    case 1: {
+      unsigned first = unsigned(below(32));
+      unsigned count = 1 + unsigned(below(32 - first));
+      return uint32_t(((uint64_t(1) << count) - 1) << first);
+    }
+    case 2:
+      return 0xffu << (8 * below(4));
+    default:
+      return below(16) == 0 ? 0 : 0x0000ffffu << (16 * below(2));
+  }
+}
+
+uint64_t port_seed(uint64_t seed, int port) { return 16 * seed + uint64_t(port); }
+
+Access read_access(uint8_t id, uint32_t addr, uint8_t len, uint8_t burst, uint8_t size) {
+  Access access;
+  access.address.id = id;
+  access.address.addr = addr;
+  access.address.len = len;
+  access.address.burst = burst;
+  access.address.size = size;
+  return access;
+}
+
+Access write_access(Draw& draw, uint8_t id, uint32_t addr, uint8_t len, uint32_t strobe, uint8_t burst,
+                    uint8_t size) {
+  Access access = read_access(id, addr, len, burst, size);
+  access.write = true;
+  for (unsigned beat = 0; beat <= len; beat++) {
+    access.data.push_back(draw.block());
+    access.strobe.push_back(strobe);
+  }
+  return access;
+}
+
+// PAGES UNDER THE DEFAULT MAP
+
+std::vector<uint32_t> page_blocks(uint32_t any_address) {
+  std::vector<uint32_t> blocks;
+  for (uint32_t col = 0; col < kNumCols; col++) blocks.push_back((any_address & ~0x1f1fu) | col << 8);
+  return blocks;
+}
+
+uint32_t page_address(int pc, int bank, int row, int col) {
+  AddressMap map = AddressMap::defaults();
+  uint32_t fold = 0;
+  for (int bit = 0; bit < 4; bit++) fold |= uint32_t(__builtin_parity(uint32_t(row) & map.hash[bit])) << bit;
+  uint32_t selected = uint32_t(bank) ^ fold;
+  uint32_t block = uint32_t(pc) | (selected >> 2) << 1 | uint32_t(col) << 3 | (selected & 3) << 8 |
+                   uint32_t(row) << 10;
+  return block << 5;
+}
+
+// TARGET WORKLOADS
+
+Source streaming_reads(uint64_t seed, int port) {
+  auto draw = std::make_shared<Draw>(port_seed(seed, port));
+  uint32_t base = uint32_t(draw->below(kBytes >> 12)) << 12;
+  auto burst = std::make_shared<uint64_t>(0);
+  return [=](Access& access) {
+    uint64_t n = (*burst)++;
+    access = read_access(uint8_t(n % 4), uint32_t((base + n * 256) % kBytes), 7);
+    return true;
+  };
+}
+
+Source uniform_reads(uint64_t seed, int port) {
+  auto draw = std::make_shared<Draw>(port_seed(seed, port));
+  return [=](Access& access) {
+    uint32_t addr = block_address(draw->below(uint64_t(1) << 25));
+    access = read_access(uint8_t(draw->below(kIdCount)), addr);
+    return true;
+  };
+}
+
+// Draw order per access: column (run accesses only), kind, ID, then data for a write. After each run
+// access one draw decides the random follower, whose block is drawn before its kind.
+Source locality_mix(uint64_t seed, int port) {
+  struct State {
+    explicit State(uint64_t s) : draw(s) {}
+    Draw draw;
+    uint32_t run_base = 0;
+    unsigned run_left = 0;
+    bool follower = false;
+  };
+  auto state = std::make_shared<State>(port_seed(seed, port));
+  AddressMap map = AddressMap::defaults();
+  return [=](Access& access) {
+    State& s = *state;
+    auto finish = [&](uint32_t addr) {
+      bool read = s.draw.below(4) != 0;
+      uint8_t id = uint8_t(s.draw.below(kIdCount));
+      access = read ? read_access(id, addr) : write_access(s.draw, id, addr);
+    };
+    if (s.follower) {
+      s.follower = false;
+      uint32_t run = map.location(s.run_base);
+      uint32_t addr = 0;
+      do {
+        addr = block_address(s.draw.below(uint64_t(1) << 25));
+      } while (location_pc(map.location(addr)) == location_pc(run) &&
+               location_bank(map.location(addr)) == location_bank(run));
+      finish(addr);
+      return true;
+    }
+    if (s.run_left == 0) {
+      s.run_base = block_address(s.draw.below(uint64_t(1) << 25));
+      s.run_left = 4 + unsigned(s.draw.below(13));
+    }
+    uint32_t addr = (s.run_base & ~0x1f00u) | uint32_t(s.draw.below(32)) << 8;
+    s.run_left--;
+    finish(addr);
+    s.follower = s.draw.one_in(4);
+    return true;
+  };
+}
+
+// FUNCTIONAL MIX
+
+Source mix(uint64_t seed, int port, const MixShape& shape) {
+  auto draw = std::make_shared<Draw>(seed * 0x2545f4914f6cdd1dull + uint64_t(port) * 977 + 13);
+  auto left = std::make_shared<uint64_t>(shape.count);
+  return [=](Access& access) {
+    if (shape.count && *left == 0) return false;
+    if (shape.count) (*left)--;
+    Draw& d = *draw;
+    auto chance = [&](double p) { return p > 0 && double(d.below(1u << 20)) < p * double(1u << 20); };
+
+    bool write = chance(shape.write);
+    uint8_t id = uint8_t(d.below(shape.ids));
+    uint32_t addr = shape.pool.empty() ? block_address(d.below(uint64_t(1) << 25))
+                                       : shape.pool[d.below(shape.pool.size())];
+    uint8_t len = uint8_t(d.below(shape.max_len + 1));
+    uint8_t size = 5;
+    uint8_t burst = kBurstIncr;
+
+    if (chance(shape.narrow)) {
+      size = uint8_t(d.below(5));
+      addr += uint32_t(d.below(32)) & ~((1u << size) - 1);
+    }
+    if (chance(shape.wrap_fixed)) {
+      if (d.below(2)) {
+        burst = kBurstWrap;
+        const uint8_t lengths[4] = {1, 3, 7, 15};
+        len = lengths[d.below(4)];
+      } else {
+        burst = kBurstFixed;
+      }
+    }
+    // INCR bursts stay inside their 4 KB page
+    if (burst == kBurstIncr) {
+      uint32_t bytes = 1u << size;
+      uint32_t room = (0x1000 - (addr & 0xfff)) / bytes;
+      if (room == 0) room = 1;
+      if (len + 1u > room) len = uint8_t(room - 1);
+    }
+
+    if (chance(shape.errors)) {
+      switch (d.below(4)) {
+        case 0:
+          addr |= d.below(2) ? 0x40000000u : 0x80000000u;
+          break;
+        case 1:
+          size = uint8_t(6 + d.below(2));
+          break;
+        case 2:
+          burst = kBurstWrap;
+          len = uint8_t(d.below(2) ? 2 : 4);
+          break;
+        default:
+          burst = 3;
+          break;
+      }
+    }
+
+    if (!write) {
+      access = read_access(id, addr, len, burst, size);
+      return true;
+    }
+    access = write_access(d, id, addr, len, 0xffffffffu, burst, size);
+    bool partial = chance(shape.partial);
+    for (unsigned beat = 0; beat <= len; beat++) {
+      uint32_t strobe = 0xffffffffu;
+      if (size < 5) {
+        // Lanes of a narrow beat, as an AXI master drives them
+        uint32_t bytes = 1u << size;
+        uint32_t beat_addr = beat_address(access.address, beat);
+        uint32_t lane = beat_addr & 31 & ~(bytes - 1);
+        uint32_t first = beat_addr & 31;
+        strobe = 0;
+        for (uint32_t byte = first; byte < lane + bytes; byte++) strobe |= 1u << byte;
+      }
+      if (partial) strobe &= d.strobe();
+      access.strobe[beat] = strobe;
+    }
+    return true;
+  };
+}
+
+// TRAFFIC DRIVER
+
+void Traffic::set_source(int port, Source source) {
+  Port& p = ports_[port];
+  p.source = std::move(source);
+  p.ended = false;
+  p.holding = false;
+}
+
+void Traffic::clear_sources() {
+  for (auto& port : ports_) {
+    port.source = nullptr;
+    port.ended = false;
+    port.holding = false;
+    port.resume = 0;
+  }
+}
+
+void Traffic::set_limits(unsigned read_beats, unsigned write_beats) {
+  read_limit_ = read_beats;
+  write_limit_ = write_beats;
+}
+
+void Traffic::stop() {
+  for (auto& port : ports_) {
+    port.ended = true;
+    port.holding = false;
+  }
+}
+
+void Traffic::tick(Harness& h) {
+  for (int p = 0; p < kNumPorts; p++) {
+    Port& port = ports_[p];
+    for (int slot = 0; slot < 4; slot++) {
+      if (h.cycle() < port.resume) break;
+      if (!port.holding) {
+        if (port.ended || !port.source) break;
+        if (!port.source(port.held)) {
+          port.ended = true;
+          break;
+        }
+        port.holding = true;
+      }
+      unsigned beats = unsigned(port.held.address.len) + 1;
+      if (port.held.write) {
+        if (port.write_beats && port.write_beats + beats > write_limit_) break;
+        AxiWriteBurst burst;
+        burst.address = port.held.address;
+        burst.data = port.held.data;
+        burst.strobe = port.held.strobe;
+        h.axi(p).write(std::move(burst));
+        port.write_beats += beats;
+      } else {
+        if (port.read_beats && port.read_beats + beats > read_limit_) break;
+        AxiReadBurst burst;
+        burst.address = port.held.address;
+        h.axi(p).read(burst);
+        port.read_beats += beats;
+      }
+      port.holding = false;
+      port.resume = h.cycle() + port.held.gap;
+    }
+  }
+}
+
+bool Traffic::exhausted() const {
+  for (const auto& port : ports_) {
+    if (port.source && (!port.ended || port.holding)) return false;
+  }
+  return true;
+}
+
+void Traffic::on_reset(uint64_t) {
+  for (auto& port : ports_) {
+    port.read_beats = 0;
+    port.write_beats = 0;
+  }
+}
+
+void Traffic::on_r(uint64_t, int port, uint8_t, const Block&, uint8_t, bool, const AxiReadBurst*, int) {
+  if (ports_[port].read_beats) ports_[port].read_beats--;
+  read_beats_done_++;
+}
+
+void Traffic::on_b(uint64_t, int port, uint8_t, uint8_t, const AxiWriteBurst* burst) {
+  if (!burst) return;
+  unsigned beats = unsigned(burst->address.len) + 1;
+  ports_[port].write_beats -= std::min(ports_[port].write_beats, beats);
+  write_beats_done_ += beats;
+}
+
+// LATENCY
+
+void LatencyMonitor::on_ar(uint64_t cycle, int, const AxiReadBurst& burst) { pending_[burst.serial] = cycle; }
+
+void LatencyMonitor::on_r(uint64_t cycle, int port, uint8_t id, const Block&, uint8_t, bool last,
+                          const AxiReadBurst* burst, int beat) {
+  if (!burst) return;
+  auto found = pending_.find(burst->serial);
+  if (found == pending_.end()) return;
+  uint64_t latency = cycle - found->second;
+  beats_++;
+  worst_ = std::max(worst_, latency);
+  if (enabled_ && bound_ && latency > bound_ && harness_) {
+    harness_->error("port %d: read ID %u beat %d at 0x%08x took %llu cycles from AR (cycle %llu), bound %llu",
+                    port, id, beat, burst->address.addr, (unsigned long long)latency,
+                    (unsigned long long)found->second, (unsigned long long)bound_);
+  }
+  if (last) pending_.erase(found);
+}
+
+// DFI
+
+void DfiMonitor::on_reset(uint64_t) {
+  for (auto& pc : open_row_) std::fill(pc, pc + kNumBanks, -1);
+  write_phases_previous_ = 0;
+}
+
+void DfiMonitor::sample(Harness& h) {
+  // Write enables are this cycle's outputs, read valids the PHY inputs of the cycle before, so the
+  // two are paired one cycle late.
+  uint8_t write_phases = uint8_t(h.top().dfi_wrdata_en);
+  uint8_t read_phases = uint8_t(h.top().dfi_rddata_valid);
+  busy_ += unsigned(__builtin_popcount(read_phases | write_phases_previous_));
+  write_phases_previous_ = write_phases;
+}
+
+void DfiMonitor::on_dram_cmd(const DramCommand& command) {
+  if (command.pc < 0) return;
+  int* rows = open_row_[command.pc];
+  switch (command.op) {
+    case DramOp::kAct:
+      activates_++;
+      rows[command.bank] = command.row;
+      break;
+    case DramOp::kPre:
+      rows[command.bank] = -1;
+      break;
+    case DramOp::kPrea:
+    case DramOp::kRefAb:
+      std::fill(rows, rows + kNumBanks, -1);
+      break;
+    case DramOp::kRd:
+    case DramOp::kWr:
+      columns_++;
+      if (on_column) on_column(command, rows[command.bank]);
+      if (command.ap) {
+        auto_precharges_++;
+        rows[command.bank] = -1;
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+// BYPASS COUNT
+
+void BypassChecker::attach(Harness& h, DfiMonitor& dfi) {
+  harness_ = &h;
+  dfi.on_column = [this](const DramCommand& command, int row) { column(command, row); };
+}
+
+void BypassChecker::on_reset(uint64_t) {
+  outstanding_.clear();
+  victims_.clear();
+}
+
+void BypassChecker::on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) {
+  if (expected_response(burst.address) != kRespOkay) return;
+  for (unsigned beat = 0; beat <= burst.address.len; beat++) {
+    uint32_t location = map_.location(beat_address(burst.address, beat));
+    Beat entry{cycle, port, burst.serial, 0};
+    outstanding_[location].push_back(entry);
+    if (port == watched_) victims_.push_back({location, entry});
+  }
+}
+
+void BypassChecker::column(const DramCommand& command, int row) {
+  if (command.op != DramOp::kRd || row < 0) return;
+  uint32_t location = uint32_t(command.pc) << 24 | uint32_t(command.bank) << 20 | uint32_t(row) << 5 |
+                      uint32_t(command.col);
+  auto found = outstanding_.find(location);
+  if (found == outstanding_.end() || found->second.empty()) return;
+  Beat beat = found->second.front();
+  found->second.pop_front();
+  if (found->second.empty()) outstanding_.erase(found);
+
+  for (auto it = victims_.begin(); it != victims_.end();) {
+    uint32_t victim = it->first;
+    bool same_bank = (victim >> 20) == (location >> 20);
+    if (beat.port == watched_ && beat.serial == it->second.serial && victim == location) {
+      checked_++;
+      worst_ = std::max(worst_, it->second.count);
+      if (it->second.count > limit_ && harness_) {
+        harness_->error("read of port %d at pc %d bank %d row %d (AR cycle %llu) was passed by %u younger hits to "
+                        "another row, limit %u",
+                        watched_, location_pc(victim), location_bank(victim), location_row(victim),
+                        (unsigned long long)it->second.ar, it->second.count, limit_);
+      }
+      it = victims_.erase(it);
+      continue;
+    }
+    if (same_bank && location_row(victim) != row && beat.ar >= it->second.ar + 8) it->second.count++;
+    ++it;
+  }
+}
+
+// CHECKED TEST
+
+void CheckedTest::start(Harness& h) {
+  harness_ = &h;
+  ref_.set_reporter([&h](const std::string& text) { h.error("%s", text.c_str()); });
+  h.add_listener(&ref_);
+  h.add_listener(&traffic_);
+  h.add_listener(&latency_);
+  h.add_listener(&dfi_);
+  h.add_listener(this);
+  dfi_.on_reset(h.cycle());
+  latency_.attach(h);
+  latency_.set_enabled(false);
+  if (read_delay_ >= 0) h.dram().set_read_delay(read_delay_);
+  latency_.set_bound(kLatencyBound + uint64_t(h.dram().read_delay() + 3) / 4);
+
+  run(h);
+  if (drain_at_end_) settle(h, 200000, "end of test");
+}
+
+void CheckedTest::settle(Harness& h, uint64_t max_cycles, const char* what) {
+  if (drain(h, max_cycles)) return;
+  h.error("%s: ports did not drain in %llu cycles", what, (unsigned long long)max_cycles);
+  ref_.check_drained();
+  throw TestAbort{"hang"};
+}
+
+void CheckedTest::finish(Harness& h) {
+  if (drain_at_end_) ref_.check_drained();
+  h.note("%s", ref_.summary().c_str());
+  for (const auto& text : ref_.first_failures()) h.note("first reference model failures: %s", text.c_str());
+  h.note("read latency: %llu beats, worst %llu cycles", (unsigned long long)latency_.beats(),
+         (unsigned long long)latency_.worst());
+}
+
+void CheckedTest::cycles(Harness& h, uint64_t count) {
+  for (uint64_t i = 0; i < count; i++) {
+    traffic_.tick(h);
+    dfi_.sample(h);
+    h.step();
+  }
+}
+
+bool CheckedTest::drain(Harness& h, uint64_t max_cycles) {
+  uint64_t end = h.cycle() + max_cycles;
+  while (h.cycle() < end) {
+    if (traffic_.exhausted() && h.all_masters_idle()) return true;
+    cycles(h, 1);
+  }
+  return false;
+}
+
+void CheckedTest::knobs(Harness& h, const AxiKnobs& knobs) {
+  for (int p = 0; p < kNumPorts; p++) h.axi(p).knobs() = knobs;
+}
+
+void CheckedTest::expect(Harness& h, bool condition, const char* format, ...) {
+  if (condition) return;
+  char buffer[1024];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(buffer, sizeof buffer, format, args);
+  va_end(args);
+  h.error("%s", buffer);
+}
+
+}  // namespace sbm
