@@ -216,6 +216,7 @@ def main():
 
     def build(key):
         start = time.monotonic()
+        (BUILD / key).parent.mkdir(parents=True, exist_ok=True)
         timeout = TOP_BUILD_TIMEOUT_S if key == "top" else UNIT_BUILD_TIMEOUT_S
         status, _ = run_logged(builds[key], build_log(key), timeout)
         return key, status, time.monotonic() - start
