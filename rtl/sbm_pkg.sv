@@ -213,6 +213,14 @@ package sbm_pkg;
 
   localparam int unsigned HIT_UPDATES = 3;  // one row command and two column slots
 
+  // DRAM column picked by the scheduler in a column slot, for the page policy
+  typedef struct packed {
+    logic valid;
+    logic write;  // picked from the write queue
+    logic [QIDX_W-1:0] idx;  // position in this cycle's view
+    bank_t bank;
+  } col_pick_t;
+
   // Write-buffer read for a column slot: write data to the DFI or a forwarded read
   typedef struct packed {
     logic valid;
