@@ -4,23 +4,240 @@ module sbm_pc
 #(
     parameter int unsigned PC_ID = 0
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  cfg_t                                                cfg,
-    input  rd_insert_t     [INSERT_LANES-1:0]                   rd_insert,
-    input  wr_insert_t     [INSERT_LANES-1:0]                   wr_insert,
-    output queue_credit_t                                       pc_queue_credit,
-    output row_cmd_t                                            pc_row_cmd,
-    output col_cmd_t       [   COL_SLOTS-1:0]                   pc_col_cmd,
-    output wrdata_phase_t  [  NUM_PHASES-1:0]                   pc_wrdata,
-    output rd_issue_t      [   COL_SLOTS-1:0]                   pc_rd_issue,
-    output logic           [   COL_SLOTS-1:0][AXI_DATA_W-1:0]   pc_fwd_data,
-    input  logic           [             1:0]                   rr_tag_credit,
-    input  logic           [             1:0]                   rr_fwd_credit,
-    input  pwr_pc_ctrl_t                                        pwr_pc_ctrl,
-    output pc_pwr_status_t                                      pc_pwr_status,
-    output logic                                                pc_refab_ready,
-    input  logic                                                peer_refab_ready,
-    output pc_event_t                                           pc_events
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  cfg_t                                              cfg,
+    input  rd_insert_t     [INSERT_LANES-1:0]                 rd_insert,
+    input  wr_insert_t     [INSERT_LANES-1:0]                 wr_insert,
+    output queue_credit_t                                     pc_queue_credit,
+    output row_cmd_t                                          pc_row_cmd,
+    output col_cmd_t       [   COL_SLOTS-1:0]                 pc_col_cmd,
+    output wrdata_phase_t  [  NUM_PHASES-1:0]                 pc_wrdata,
+    output rd_issue_t      [   COL_SLOTS-1:0]                 pc_rd_issue,
+    output logic           [   COL_SLOTS-1:0][AXI_DATA_W-1:0] pc_fwd_data,
+    input  logic           [             1:0]                 rr_tag_credit,
+    input  logic           [             1:0]                 rr_fwd_credit,
+    input  pwr_pc_ctrl_t                                      pwr_pc_ctrl,
+    output pc_pwr_status_t                                    pc_pwr_status,
+    output logic                                              pc_refab_ready,
+    input  logic                                              peer_refab_ready,
+    output pc_event_t                                         pc_events
 );
+
+  // QUEUES
+  raw_resp_t   [INSERT_LANES-1:0]                 wq_raw_resp;
+  fwd_pin_t    [INSERT_LANES-1:0]                 rq_fwd_pin;
+  wr_tag_t     [   COL_SLOTS-1:0]                 wq_wr_tag;
+  q_view_t     [ QUEUE_DEPTH-1:0]                 rq_view;
+  q_view_t     [ QUEUE_DEPTH-1:0]                 wq_view;
+  q_issue_t    [   COL_SLOTS-1:0]                 rq_issue;
+  q_issue_t    [   COL_SLOTS-1:0]                 wq_issue;
+  logic        [             1:0]                 rq_credit;
+  logic        [             1:0]                 wq_credit;
+  logic        [             1:0]                 wq_wbuf_even_credit;
+  logic        [             1:0]                 wq_wbuf_odd_credit;
+  logic        [    QCOUNT_W-1:0]                 rq_count;
+  logic        [    QCOUNT_W-1:0]                 wq_count;
+  logic        [   COL_SLOTS-1:0][AXI_DATA_W-1:0] wq_wbuf_data;
+  logic        [   COL_SLOTS-1:0][AXI_STRB_W-1:0] wq_wbuf_strb;
+
+  // SCHEDULER, POLICY, TIMING AND REFRESH
+  bank_ready_t [   NUM_BANKS-1:0]                 timing_bank_ready;
+  logic                                           timing_prea_ok;
+  logic                                           timing_refab_ok;
+  logic                                           timing_all_closed;
+  hit_update_t [ HIT_UPDATES-1:0]                 policy_hit_update;
+  logic        [ QUEUE_DEPTH-1:0]                 policy_rq_bypass_inc;
+  logic        [ QUEUE_DEPTH-1:0]                 policy_wq_bypass_inc;
+  logic        [ QUEUE_DEPTH-1:0]                 policy_blocked;
+  bank_mask_t                                     policy_pre_want;
+  bank_mask_t                                     policy_bank_hit;
+  logic        [   COL_SLOTS-1:0]                 policy_col_ap;
+  logic                                           policy_bypass_event;
+  logic                                           policy_disable_event;
+  q_pick_t     [   COL_SLOTS-1:0]                 sched_rq_pick;
+  q_pick_t     [   COL_SLOTS-1:0]                 sched_wq_pick;
+  col_pick_t   [   COL_SLOTS-1:0]                 sched_col_pick;
+  wbuf_read_t  [   COL_SLOTS-1:0]                 sched_wbuf_read;
+  row_cmd_t                                       sched_row_cmd;
+  col_cmd_t    [   COL_SLOTS-1:0]                 sched_col_cmd;
+  logic                                           sched_dir_write;
+  logic                                           sched_switch_last;
+  bank_mask_t                                     sched_ref_close;
+  logic                                           sched_idle;
+  logic                                           sched_pipe_empty;
+  logic                                           sched_closed;
+  bank_mask_t                                     sched_act_event;
+  bank_mask_t                                     sched_hit_event;
+  logic        [             2:0]                 sched_busy_phases;
+  ref_req_t                                       refresh_req;
+  bank_mask_t                                     refresh_urgent;
+  logic                                           refresh_due;
+
+  sbm_read_queue u_read_queue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_insert        (rd_insert),
+      .wq_raw_resp      (wq_raw_resp),
+      .rq_fwd_pin       (rq_fwd_pin),
+      .wq_wr_tag        (wq_wr_tag),
+      .timing_bank_ready(timing_bank_ready),
+      .policy_hit_update(policy_hit_update),
+      .policy_bypass_inc(policy_rq_bypass_inc),
+      .sched_pick       (sched_rq_pick),
+      .rq_view          (rq_view),
+      .rq_issue         (rq_issue),
+      .rq_credit        (rq_credit),
+      .rq_count         (rq_count)
+  );
+
+  sbm_write_queue u_write_queue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_insert          (wr_insert),
+      .rd_insert          (rd_insert),
+      .wq_raw_resp        (wq_raw_resp),
+      .rq_fwd_pin         (rq_fwd_pin),
+      .wq_wr_tag          (wq_wr_tag),
+      .timing_bank_ready  (timing_bank_ready),
+      .policy_hit_update  (policy_hit_update),
+      .policy_bypass_inc  (policy_wq_bypass_inc),
+      .sched_pick         (sched_wq_pick),
+      .wq_view            (wq_view),
+      .wq_issue           (wq_issue),
+      .sched_wbuf_read    (sched_wbuf_read),
+      .wq_wbuf_data       (wq_wbuf_data),
+      .wq_wbuf_strb       (wq_wbuf_strb),
+      .wq_credit          (wq_credit),
+      .wq_wbuf_even_credit(wq_wbuf_even_credit),
+      .wq_wbuf_odd_credit (wq_wbuf_odd_credit),
+      .wq_count           (wq_count)
+  );
+
+  sbm_page_policy u_page_policy (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .rq_view             (rq_view),
+      .wq_view             (wq_view),
+      .refresh_urgent      (refresh_urgent),
+      .sched_ref_close     (sched_ref_close),
+      .sched_dir_write     (sched_dir_write),
+      .sched_switch_last   (sched_switch_last),
+      .sched_col_pick      (sched_col_pick),
+      .sched_row_cmd       (sched_row_cmd),
+      .policy_col_ap       (policy_col_ap),
+      .policy_hit_update   (policy_hit_update),
+      .policy_rq_bypass_inc(policy_rq_bypass_inc),
+      .policy_wq_bypass_inc(policy_wq_bypass_inc),
+      .policy_blocked      (policy_blocked),
+      .policy_pre_want     (policy_pre_want),
+      .policy_bank_hit     (policy_bank_hit),
+      .policy_bypass_event (policy_bypass_event),
+      .policy_disable_event(policy_disable_event)
+  );
+
+  sbm_bank_timing #(
+      .PC_ID(PC_ID)
+  ) u_bank_timing (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .sched_row_cmd    (sched_row_cmd),
+      .sched_col_cmd    (sched_col_cmd),
+      .timing_bank_ready(timing_bank_ready),
+      .timing_prea_ok   (timing_prea_ok),
+      .timing_refab_ok  (timing_refab_ok),
+      .timing_all_closed(timing_all_closed)
+  );
+
+  sbm_refresh u_refresh (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .pwr_pc_ctrl    (pwr_pc_ctrl),
+      .sched_row_cmd  (sched_row_cmd),
+      .policy_bank_hit(policy_bank_hit),
+      .sched_idle     (sched_idle),
+      .refresh_req    (refresh_req),
+      .refresh_urgent (refresh_urgent),
+      .refresh_due    (refresh_due)
+  );
+
+  sbm_scheduler #(
+      .PC_ID(PC_ID)
+  ) u_scheduler (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .rq_view          (rq_view),
+      .wq_view          (wq_view),
+      .rq_issue         (rq_issue),
+      .wq_issue         (wq_issue),
+      .rd_insert        (rd_insert),
+      .wr_insert        (wr_insert),
+      .wq_raw_resp      (wq_raw_resp),
+      .timing_bank_ready(timing_bank_ready),
+      .pwr_pc_ctrl      (pwr_pc_ctrl),
+      .rq_count         (rq_count),
+      .wq_count         (wq_count),
+      .wq_wr_tag        (wq_wr_tag),
+      .sched_rq_pick    (sched_rq_pick),
+      .sched_wq_pick    (sched_wq_pick),
+      .sched_wbuf_read  (sched_wbuf_read),
+      .wq_wbuf_data     (wq_wbuf_data),
+      .wq_wbuf_strb     (wq_wbuf_strb),
+      .timing_prea_ok   (timing_prea_ok),
+      .timing_refab_ok  (timing_refab_ok),
+      .timing_all_closed(timing_all_closed),
+      .refresh_req      (refresh_req),
+      .refresh_urgent   (refresh_urgent),
+      .sched_row_cmd    (sched_row_cmd),
+      .sched_col_cmd    (sched_col_cmd),
+      .sched_idle       (sched_idle),
+      .policy_blocked   (policy_blocked),
+      .policy_pre_want  (policy_pre_want),
+      .policy_col_ap    (policy_col_ap),
+      .sched_col_pick   (sched_col_pick),
+      .sched_dir_write  (sched_dir_write),
+      .sched_switch_last(sched_switch_last),
+      .sched_ref_close  (sched_ref_close),
+      .pc_row_cmd       (pc_row_cmd),
+      .pc_col_cmd       (pc_col_cmd),
+      .pc_wrdata        (pc_wrdata),
+      .pc_rd_issue      (pc_rd_issue),
+      .pc_fwd_data      (pc_fwd_data),
+      .rr_tag_credit    (rr_tag_credit),
+      .rr_fwd_credit    (rr_fwd_credit),
+      .peer_refab_ready (peer_refab_ready),
+      .sched_refab_ready(pc_refab_ready),
+      .sched_pipe_empty (sched_pipe_empty),
+      .sched_closed     (sched_closed),
+      .sched_act_event  (sched_act_event),
+      .sched_hit_event  (sched_hit_event),
+      .sched_busy_phases(sched_busy_phases)
+  );
+
+  // CREDITS, STATUS AND EVENTS
+  assign pc_queue_credit = '{
+          rq_entries: rq_credit,
+          wq_entries: wq_credit,
+          wbuf_even: wq_wbuf_even_credit,
+          wbuf_odd: wq_wbuf_odd_credit
+      };
+
+  assign pc_pwr_status = '{
+          empty: rq_count == '0 && wq_count == '0 && sched_pipe_empty,
+          closed: sched_closed,
+          refresh_due: refresh_due
+      };
+
+  assign pc_events = '{
+          act: sched_act_event,
+          hit: sched_hit_event,
+          bypass: policy_bypass_event,
+          policy_disable: policy_disable_event,
+          busy_phases: sched_busy_phases
+      };
+
 endmodule

@@ -1,0 +1,1038 @@
+// Unit testbench of one pseudo-channel engine with its own bank, timing and ordering model.
+module tb_pc;
+  import sbm_pkg::*;
+  import pc_dram_rules::*;
+
+  localparam int unsigned PC_ID = 0;
+  localparam int unsigned ROW_PHASE = 2 * PC_ID;
+  localparam int SLOTS_PER_PORT = RBUF_SLOTS;
+  localparam longint DRAIN_LIMIT = 20000;
+
+  // CLOCK AND RESET
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  // The configuration reaches the DUT through a register, as it does from the register file.
+  cfg_t                                              cfg;
+  cfg_t                                              cfg_q;
+  rd_insert_t     [INSERT_LANES-1:0]                 rd_insert;
+  wr_insert_t     [INSERT_LANES-1:0]                 wr_insert;
+  queue_credit_t                                     pc_queue_credit;
+  row_cmd_t                                          pc_row_cmd;
+  col_cmd_t       [   COL_SLOTS-1:0]                 pc_col_cmd;
+  wrdata_phase_t  [  NUM_PHASES-1:0]                 pc_wrdata;
+  rd_issue_t      [   COL_SLOTS-1:0]                 pc_rd_issue;
+  logic           [   COL_SLOTS-1:0][AXI_DATA_W-1:0] pc_fwd_data;
+  logic           [             1:0]                 rr_tag_credit;
+  logic           [             1:0]                 rr_fwd_credit;
+  pwr_pc_ctrl_t                                      pwr_pc_ctrl;
+  pc_pwr_status_t                                    pc_pwr_status;
+  logic                                              pc_refab_ready;
+  logic                                              peer_refab_ready;
+  pc_event_t                                         pc_events;
+
+  sbm_pc #(
+      .PC_ID(PC_ID)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg_q),
+      .rd_insert       (rd_insert),
+      .wr_insert       (wr_insert),
+      .pc_queue_credit (pc_queue_credit),
+      .pc_row_cmd      (pc_row_cmd),
+      .pc_col_cmd      (pc_col_cmd),
+      .pc_wrdata       (pc_wrdata),
+      .pc_rd_issue     (pc_rd_issue),
+      .pc_fwd_data     (pc_fwd_data),
+      .rr_tag_credit   (rr_tag_credit),
+      .rr_fwd_credit   (rr_fwd_credit),
+      .pwr_pc_ctrl     (pwr_pc_ctrl),
+      .pc_pwr_status   (pc_pwr_status),
+      .pc_refab_ready  (pc_refab_ready),
+      .peer_refab_ready(peer_refab_ready),
+      .pc_events       (pc_events)
+  );
+
+  // RESULTS
+  int checks;
+  int errors;
+  string scenario;
+  int scenario_errors;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 60) $display("ERROR [%s] cycle %0d: %s", scenario, cycle, what);
+    end
+  endfunction
+
+  // REQUESTS
+  typedef struct {
+    bit                    write;
+    int                    port;
+    int                    bank;
+    int                    row;
+    int                    col;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    int                    slot;
+    longint                insert_cycle;
+    bit                    issued;
+    longint                issue_cycle;
+    bit                    fwd;
+    int                    fwd_source;    // youngest write to the block inserted before the read
+    int                    bypass;
+  } request_t;
+
+  request_t requests      [        $];
+  int       read_backlog  [        $];
+  int       write_backlog [        $];
+  int       open_reads    [        $];  // inserted, not issued, in age order
+  int       open_writes   [        $];
+  int       slot_owner    [NUM_PORTS]                                        [SLOTS_PER_PORT];
+  bit       insert_enable;
+
+  function automatic int add_request(input bit write, input int port, input int bank, input int row,
+                                     input int col, input bit full_mask);
+    request_t r;
+    r.write = write;
+    r.port  = port;
+    r.bank  = bank;
+    r.row   = row;
+    r.col   = col;
+    r.data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    r.strb  = full_mask ? '1 : {$urandom};
+    if (!full_mask && r.strb == '1) r.strb[0] = 1'b0;
+    r.slot         = -1;
+    r.insert_cycle = -1;
+    r.issued       = 0;
+    r.issue_cycle  = -1;
+    r.fwd          = 0;
+    r.fwd_source   = -1;
+    r.bypass       = 0;
+    requests.push_back(r);
+    if (write) write_backlog.push_back(requests.size() - 1);
+    else read_backlog.push_back(requests.size() - 1);
+    return requests.size() - 1;
+  endfunction
+
+  function automatic int add_read(input int port, input int bank, input int row, input int col);
+    return add_request(0, port, bank, row, col, 1);
+  endfunction
+
+  function automatic int add_write(input int bank, input int row, input int col,
+                                   input bit full_mask);
+    return add_request(1, 0, bank, row, col, full_mask);
+  endfunction
+
+  function automatic bit same_block(input int a, input int b);
+    return requests[a].bank == requests[b].bank && requests[a].row == requests[b].row &&
+        requests[a].col == requests[b].col;
+  endfunction
+
+  function automatic int unissued_count();
+    int n;
+    n = read_backlog.size() + write_backlog.size() + open_reads.size() + open_writes.size();
+    return n;
+  endfunction
+
+  // QUEUE CREDITS
+  queue_credit_t credit_q;
+  int rq_free;
+  int wq_free;
+  int even_free;
+  int odd_free;
+
+  // READ-RETURN CREDITS
+  int tag_return[longint];
+  int fwd_return[longint];
+  int tag_owed;
+  int fwd_owed;
+  bit fwd_credit_stop;
+  longint return_delay;
+  int tag_in_flight;
+  int fwd_in_flight;
+  int fwd_in_flight_max;
+
+  // DRAM MODEL
+  dram_rules rules;
+  typedef struct {
+    int id;
+    int beat;
+  } data_due_t;
+  data_due_t data_due[longint];
+
+  // BATCH AND REFRESH LOG
+  typedef struct {
+    longint cycle;
+    bit     write;
+  } column_log_t;
+  column_log_t        column_log                                                        [$];
+  longint             refresh_start_ck;
+  int                 refreshes;
+  int                 max_debt;
+  int                 min_debt;
+  bit                 refresh_on;
+  int                 refab_seen;
+  int                 acts;
+  int                 act_events;
+  int                 hit_events;
+  int                 bypass_events;
+  int                 disable_events;
+  int                 dual_cycles;
+  int                 peer_delay;
+  logic         [7:0] refab_history;
+  policy_mode_e [2:0] mode_history;  // mode of the last cycles, for columns picked then
+
+  longint             hold_since;
+
+  // RESET AND SETUP
+  task automatic start(input string name);
+    scenario = name;
+    scenario_errors = errors;
+    rst_n = 1'b0;
+    insert_enable = 1'b1;
+    rd_insert = '0;
+    wr_insert = '0;
+    rr_tag_credit = '0;
+    rr_fwd_credit = '0;
+    pwr_pc_ctrl = '{hold: 1'b0, close_all: 1'b0, refresh_stop: 1'b1, refresh_restart: 1'b0};
+    requests.delete();
+    read_backlog.delete();
+    write_backlog.delete();
+    open_reads.delete();
+    open_writes.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < SLOTS_PER_PORT; s++) slot_owner[p][s] = -1;
+    end
+    rq_free   = QUEUE_DEPTH;
+    wq_free   = QUEUE_DEPTH;
+    even_free = WBUF_SLOTS / 2;
+    odd_free  = WBUF_SLOTS / 2;
+    credit_q  = '0;
+    tag_return.delete();
+    fwd_return.delete();
+    tag_owed = 0;
+    fwd_owed = 0;
+    fwd_credit_stop = 0;
+    tag_in_flight = 0;
+    fwd_in_flight = 0;
+    fwd_in_flight_max = 0;
+    data_due.delete();
+    column_log.delete();
+    refreshes = 0;
+    max_debt = 0;
+    min_debt = 0;
+    refresh_on = 0;
+    refab_seen = 0;
+    acts = 0;
+    act_events = 0;
+    hit_events = 0;
+    bypass_events = 0;
+    disable_events = 0;
+    dual_cycles = 0;
+    refab_history = '0;
+    mode_history = {cfg.policy_mode, cfg.policy_mode, cfg.policy_mode};
+    return_delay = longint'(cfg.timing.rl) / 4 + 4;
+    rules = new(cfg.timing);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic finish_scenario();
+    foreach (rules.errors[i]) check(0, rules.errors[i]);
+    rules.errors.delete();
+    $display("scenario %-22s %s", scenario, errors == scenario_errors ? "ok" : "FAILED");
+  endtask
+
+  task automatic enable_refresh();
+    @(negedge clk);
+    pwr_pc_ctrl.refresh_stop = 1'b0;
+    pwr_pc_ctrl.refresh_restart = 1'b1;
+    @(negedge clk);
+    pwr_pc_ctrl.refresh_restart = 1'b0;
+    refresh_on = 1;
+    refresh_start_ck = 4 * (cycle - 1);
+  endtask
+
+  function automatic cfg_t default_cfg();
+    cfg_t c;
+    c = '0;
+    c.timing = TIMING_DEFAULT;
+    c.map = ADDR_MAP_DEFAULT;
+    c.policy_mode = POLICY_ADAPTIVE;
+    c.bypass_limit = BYPASS_LIMIT_DEFAULT;
+    c.wq_high = WQ_HIGH_DEFAULT;
+    c.wq_low = WQ_LOW_DEFAULT;
+    c.min_read_batch = MIN_READ_BATCH_DEFAULT;
+    c.max_write_batch = MAX_WRITE_BATCH_DEFAULT;
+    c.port_weight = '1;
+    c.qos_high = QOS_HIGH_DEFAULT;
+    c.ref_all_bank = 1'b0;
+    c.ref_postpone_limit = REF_POSTPONE_DEFAULT;
+    c.ref_pullin_limit = REF_PULLIN_DEFAULT;
+    c.pd_enable = 1'b0;
+    c.pd_idle_cycles = PD_IDLE_DEFAULT;
+    return c;
+  endfunction
+
+  // INSERT DRIVER
+  function automatic int free_slot(input int port);
+    for (int s = 0; s < SLOTS_PER_PORT; s++) begin
+      if (slot_owner[port][s] < 0) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic void drive_inserts();
+    int lanes;
+    rd_insert = '0;
+    wr_insert = '0;
+    if (!insert_enable) return;
+
+    lanes = 0;
+    while (lanes < INSERT_LANES && read_backlog.size() > 0 && rq_free > 0) begin
+      int id;
+      int slot;
+      id   = read_backlog[0];
+      slot = free_slot(requests[id].port);
+      if (slot < 0) break;
+      void'(read_backlog.pop_front());
+      slot_owner[requests[id].port][slot] = id;
+      requests[id].slot = slot;
+      requests[id].insert_cycle = cycle;
+      for (int w = requests.size() - 1; w >= 0; w--) begin
+        if (requests[w].write && requests[w].insert_cycle >= 0 &&
+            requests[w].insert_cycle < cycle && same_block(
+                w, id
+            )) begin
+          requests[id].fwd_source = w;
+          break;
+        end
+      end
+      rd_insert[lanes] = '{
+          valid: 1'b1,
+          port: PORT_W'(requests[id].port),
+          bank: bank_t'(requests[id].bank),
+          row: row_t'(requests[id].row),
+          col: col_t'(requests[id].col),
+          slot: RBUF_SLOT_W'(slot)
+      };
+      open_reads.push_back(id);
+      rq_free--;
+      lanes++;
+    end
+
+    // Lane 0 takes an even buffer slot and lane 1 an odd one; lane 0 is the older write.
+    for (int lane = 0; lane < INSERT_LANES; lane++) begin
+      int id;
+      if (write_backlog.size() == 0 || wq_free == 0) break;
+      if (lane == 0 && even_free == 0) continue;
+      if (lane == 1 && odd_free == 0) break;
+      id = write_backlog.pop_front();
+      requests[id].insert_cycle = cycle;
+      wr_insert[lane] = '{
+          valid: 1'b1,
+          port: PORT_W'(requests[id].port),
+          bank: bank_t'(requests[id].bank),
+          row: row_t'(requests[id].row),
+          col: col_t'(requests[id].col),
+          strb: requests[id].strb,
+          data: requests[id].data
+      };
+      open_writes.push_back(id);
+      wq_free--;
+      if (lane == 0) even_free--;
+      else odd_free--;
+    end
+  endfunction
+
+  // CREDIT RETURN
+  function automatic void drive_credits();
+    int tags;
+    int fwds;
+    if (tag_return.exists(cycle)) begin
+      tag_owed += tag_return[cycle];
+      tag_return.delete(cycle);
+    end
+    if (fwd_return.exists(cycle)) begin
+      fwd_owed += fwd_return[cycle];
+      fwd_return.delete(cycle);
+    end
+    tags = tag_owed > 2 ? 2 : tag_owed;
+    fwds = (fwd_credit_stop) ? 0 : (fwd_owed > 2 ? 2 : fwd_owed);
+    tag_owed -= tags;
+    fwd_owed -= fwds;
+    tag_in_flight -= tags;
+    fwd_in_flight -= fwds;
+    rr_tag_credit = 2'(tags);
+    rr_fwd_credit = 2'(fwds);
+  endfunction
+
+  // COMMAND MONITOR
+  function automatic void bypass_account(input int id);
+    int queue[$];
+    queue = requests[id].write ? open_writes : open_reads;
+    foreach (queue[k]) begin
+      int other;
+      other = queue[k];
+      if (other >= id) break;
+      if (requests[other].bank == requests[id].bank && requests[other].row != requests[id].row &&
+          !(!requests[other].write && requests[other].fwd_source >= 0)) begin
+        requests[other].bypass++;
+        check(requests[other].bypass <= int'(cfg.bypass_limit), $sformatf(
+              "request %0d bypassed %0d times, limit %0d",
+              other,
+              requests[other].bypass,
+              cfg.bypass_limit
+              ));
+      end
+    end
+  endfunction
+
+  function automatic void retire(input int id);
+    int queue[$];
+    requests[id].issued = 1;
+    requests[id].issue_cycle = cycle;
+    if (requests[id].write) begin
+      foreach (open_writes[k])
+      if (open_writes[k] == id) begin
+        open_writes.delete(k);
+        break;
+      end
+    end else begin
+      foreach (open_reads[k])
+      if (open_reads[k] == id) begin
+        open_reads.delete(k);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void raw_order(input int id);
+    for (int w = 0; w < requests.size(); w++) begin
+      if (requests[w].write && requests[w].insert_cycle >= 0 &&
+          requests[w].insert_cycle < requests[id].insert_cycle && same_block(
+              w, id
+          )) begin
+        check(requests[w].issued, $sformatf(
+              "read %0d reached the DRAM before older write %0d to its block", id, w));
+      end
+    end
+  endfunction
+
+  function automatic void monitor_row(input longint ck);
+    int b;
+    b = int'(pc_row_cmd.bank);
+    case (pc_row_cmd.cmd)
+      ROW_ACT: begin
+        rules.activate(b, int'(pc_row_cmd.row), ck);
+        acts++;
+      end
+      ROW_PRE:  rules.precharge(b, ck);
+      ROW_PREA: rules.precharge_all(ck);
+      ROW_REFPB: begin
+        rules.refresh_bank(b, ck);
+        refreshes++;
+      end
+      ROW_REFAB: begin
+        rules.refresh_all(ck);
+        refreshes++;
+        refab_seen++;
+        check(refab_history[peer_delay], "all-bank refresh issued while the peer was not ready");
+      end
+      ROW_NOP:  ;
+      default:  check(0, $sformatf("unexpected row command %0d", pc_row_cmd.cmd));
+    endcase
+    check(!(pwr_pc_ctrl.hold && pc_row_cmd.cmd == ROW_ACT && cycle > hold_since + 2),
+          "ACT while the PC is held");
+  endfunction
+
+  function automatic void monitor_column(input int s, input longint ck);
+    col_cmd_t  c;
+    rd_issue_t issue;
+    c = pc_col_cmd[s];
+    issue = pc_rd_issue[s];
+
+    if (c.cmd == COL_RD || c.cmd == COL_WR) begin
+      int row;
+      row = rules.column(int'(c.bank), c.cmd == COL_WR, c.ap, ck);
+      check(!(pwr_pc_ctrl.hold && cycle > hold_since + 2), "column while the PC is held");
+      // The mode may change in the pick cycle, so only a mode held across it is checked.
+      if (mode_history[1] == POLICY_CLOSED && mode_history[2] == POLICY_CLOSED) begin
+        check(c.ap, $sformatf("closed mode column to bank %0d without auto-precharge", c.bank));
+      end
+      column_log.push_back('{cycle: cycle, write: c.cmd == COL_WR});
+      if (c.cmd == COL_WR) begin
+        int id;
+        id = -1;
+        foreach (open_writes[k]) begin
+          int w;
+          w = open_writes[k];
+          if (requests[w].bank == int'(c.bank) && requests[w].row == row &&
+              requests[w].col == int'(c.col)) begin
+            id = w;
+            break;
+          end
+        end
+        check(id >= 0, $sformatf(
+              "write column bank %0d row %0d col %0d matches no queued write", c.bank, row, c.col));
+        check(!issue.valid, "read issue in a write column slot");
+        if (id >= 0) begin
+          bypass_account(id);
+          retire(id);
+          data_due[ck+longint'(cfg.timing.wl)]   = '{id: id, beat: 0};
+          data_due[ck+longint'(cfg.timing.wl)+1] = '{id: id, beat: 1};
+        end
+      end else begin
+        int id;
+        check(issue.valid && !issue.fwd, "read column without its read issue");
+        id = slot_owner[issue.port][issue.slot];
+        check(id >= 0, "read issue for a slot with no read");
+        if (id >= 0) begin
+          check(
+              requests[id].bank == int'(c.bank) && requests[id].col == int'(c.col) &&
+                requests[id].row == row,
+              $sformatf(
+              "read %0d (bank %0d row %0d col %0d) got a column to bank %0d row %0d col %0d",
+              id,
+              requests[id].bank,
+              requests[id].row,
+              requests[id].col,
+              c.bank,
+              row,
+              c.col
+              ));
+          raw_order(id);
+          bypass_account(id);
+          retire(id);
+          slot_owner[issue.port][issue.slot] = -1;
+          tag_in_flight++;
+          tag_return[cycle+return_delay] = tag_return.exists(cycle + return_delay) ?
+              tag_return[cycle+return_delay] + 1 : 1;
+        end
+      end
+    end else begin
+      check(c.cmd == COL_NOP, "unknown column command");
+      if (issue.valid) begin
+        int id;
+        check(issue.fwd, "read issue without a column that is not forwarded");
+        id = slot_owner[issue.port][issue.slot];
+        check(id >= 0, "forwarded read for a slot with no read");
+        if (id >= 0) begin
+          int source;
+          source = requests[id].fwd_source;
+          check(source >= 0, $sformatf("read %0d forwarded with no older write to its block", id));
+          if (source >= 0) begin
+            check(requests[source].strb == '1, $sformatf(
+                  "read %0d forwarded from partial write %0d", id, source));
+            check(pc_fwd_data[s] == requests[source].data, $sformatf(
+                  "read %0d forwarded wrong data (write %0d)", id, source));
+          end
+          requests[id].fwd = 1;
+          retire(id);
+          slot_owner[issue.port][issue.slot] = -1;
+          column_log.push_back('{cycle: cycle, write: 0});
+          tag_in_flight++;
+          fwd_in_flight++;
+          if (fwd_in_flight > fwd_in_flight_max) fwd_in_flight_max = fwd_in_flight;
+          check(fwd_in_flight <= RR_FWD_DEPTH, "forwarded reads beyond the forward credit");
+          tag_return[cycle+return_delay] = tag_return.exists(cycle + return_delay) ?
+              tag_return[cycle+return_delay] + 1 : 1;
+          fwd_return[cycle+return_delay] = fwd_return.exists(cycle + return_delay) ?
+              fwd_return[cycle+return_delay] + 1 : 1;
+        end
+      end
+    end
+    check(tag_in_flight <= RR_TAG_DEPTH, "reads beyond the tag credit");
+  endfunction
+
+  function automatic void monitor_write_data();
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      longint ck;
+      ck = 4 * cycle + longint'(k);
+      if (data_due.exists(ck)) begin
+        data_due_t due;
+        logic [DFI_DATA_W-1:0] data;
+        logic [DFI_MASK_W-1:0] mask;
+        due = data_due[ck];
+        data_due.delete(ck);
+        data = requests[due.id].data[due.beat*DFI_DATA_W+:DFI_DATA_W];
+        mask = ~requests[due.id].strb[due.beat*DFI_MASK_W+:DFI_MASK_W];
+        check(pc_wrdata[k].en, $sformatf(
+              "write %0d beat %0d missing at CK %0d", due.id, due.beat, ck));
+        check(pc_wrdata[k].data == data && pc_wrdata[k].mask == mask, $sformatf(
+              "write %0d beat %0d has wrong data or mask", due.id, due.beat));
+      end else begin
+        check(!pc_wrdata[k].en, $sformatf("write data at CK %0d with no write due", ck));
+      end
+    end
+  endfunction
+
+  function automatic void monitor_refresh_debt();
+    longint interval;
+    longint owed;
+    int debt;
+    if (!refresh_on || pwr_pc_ctrl.refresh_stop) return;
+    interval = cfg.ref_all_bank ? longint'(cfg.timing.refi) : longint'(cfg.timing.refi) / longint'(NUM_BANKS);
+    owed = (4 * cycle - refresh_start_ck) / interval;
+    debt = int'(owed) - refreshes;
+    if (debt > max_debt) max_debt = debt;
+    if (debt < min_debt) min_debt = debt;
+    // The refresh is seen two cycles after its pick, so one more owed refresh is allowed here.
+    check(debt <= int'(cfg.ref_postpone_limit) + 1, $sformatf(
+          "refresh debt %0d over the limit", debt));
+    check(-debt <= int'(cfg.ref_pullin_limit) + 1, $sformatf("refresh pulled in %0d ahead", -debt));
+  endfunction
+
+  always @(posedge clk) cfg_q <= cfg;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // The arbiter registers credits and its grants are registered again, so a freed entry
+      // can be refilled two cycles after it was handed back at the earliest.
+      rq_free += int'(credit_q.rq_entries);
+      wq_free += int'(credit_q.wq_entries);
+      even_free += int'(credit_q.wbuf_even);
+      odd_free += int'(credit_q.wbuf_odd);
+      credit_q = pc_queue_credit;
+      check(
+          rq_free + int'(credit_q.rq_entries) <= QUEUE_DEPTH &&
+            wq_free + int'(credit_q.wq_entries) <= QUEUE_DEPTH,
+          "queue credit above the depth");
+      check(
+          even_free + int'(credit_q.wbuf_even) <= WBUF_SLOTS / 2 &&
+            odd_free + int'(credit_q.wbuf_odd) <= WBUF_SLOTS / 2,
+          "write-buffer credit above the depth");
+
+      // Commands in CK order: column slot 0, row, column slot 1
+      monitor_column(0, 4 * cycle + longint'(PC_ID));
+      monitor_row(4 * cycle + longint'(ROW_PHASE));
+      monitor_column(1, 4 * cycle + 2 + longint'(PC_ID));
+      monitor_write_data();
+      monitor_refresh_debt();
+      if (pc_col_cmd[0].cmd != COL_NOP && pc_col_cmd[1].cmd != COL_NOP) dual_cycles++;
+      act_events += $countones(pc_events.act);
+      hit_events += $countones(pc_events.hit);
+      bypass_events += int'(pc_events.bypass);
+      disable_events += int'(pc_events.policy_disable);
+      refab_history = {refab_history[6:0], pc_refab_ready};
+      mode_history = {mode_history[1:0], cfg_q.policy_mode};
+      peer_refab_ready = refab_history[peer_delay];
+
+      drive_credits();
+      drive_inserts();
+    end else begin
+      peer_refab_ready = 1'b0;
+    end
+  end
+
+  // HELPERS
+  task automatic run_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic drain(input string what);
+    longint limit;
+    limit = cycle + DRAIN_LIMIT;
+    while (unissued_count() != 0 && cycle < limit) @(negedge clk);
+    check(unissued_count() == 0, $sformatf("%s: %0d requests never issued", what, unissued_count()
+          ));
+    run_cycles(40);
+    check(data_due.size() == 0, $sformatf("%s: %0d write beats never sent", what, data_due.size()));
+  endtask
+
+  task automatic wait_issued(input int id, input int limit, input string what);
+    longint deadline;
+    deadline = cycle + longint'(limit);
+    while (!requests[id].issued && cycle < deadline) @(negedge clk);
+    check(requests[id].issued, $sformatf(
+          "%s: request %0d not issued within %0d cycles", what, id, limit));
+  endtask
+
+  // Column runs of one direction, as (write, length) pairs
+  typedef struct {
+    bit write;
+    int length;
+  } run_t;
+
+  function automatic void column_runs(output run_t runs[$]);
+    runs.delete();
+    foreach (column_log[k]) begin
+      if (runs.size() == 0 || runs[$].write != column_log[k].write) begin
+        runs.push_back('{write: column_log[k].write, length: 1});
+      end else begin
+        runs[$].length++;
+      end
+    end
+  endfunction
+
+  // SCENARIOS
+  task automatic test_basic();
+    cfg = default_cfg();
+    start("basic");
+    for (int i = 0; i < 200; i++) begin
+      int bank;
+      bank = $urandom_range(0, NUM_BANKS - 1);
+      if ($urandom_range(0, 2) == 0)
+        void'(add_write(
+            bank, $urandom_range(0, 3), $urandom_range(0, 31), 1'($urandom_range(0, 1))
+        ));
+      else void'(add_read($urandom_range(0, 3), bank, $urandom_range(0, 3), $urandom_range(0, 31)));
+    end
+    drain("basic");
+    check(act_events == acts, $sformatf("ACT events %0d for %0d activates", act_events, acts));
+    finish_scenario();
+  endtask
+
+  // Four bank groups with one open row each and reads from four ports: two columns per cycle.
+  task automatic test_dual_column();
+    int first_issue;
+    int window;
+    cfg = default_cfg();
+    start("dual_column");
+    insert_enable = 0;
+    for (int i = 0; i < 240; i++) begin
+      int group;
+      group = i % NUM_BG;
+      void'(add_read(group, group * BANKS_PER_BG, 5, (i / NUM_BG) % 32));
+    end
+    insert_enable = 1;
+    run_cycles(40);
+    dual_cycles = 0;
+    run_cycles(60);
+    check(dual_cycles >= 54, $sformatf("only %0d of 60 cycles carried two columns", dual_cycles));
+    drain("dual_column");
+    check(acts == NUM_BG, $sformatf("%0d activates for four open rows", acts));
+    finish_scenario();
+  endtask
+
+  // Watermark batch: 50 writes held back, then released with reads waiting.
+  task automatic test_watermark();
+    run_t runs[$];
+    cfg = default_cfg();
+    cfg.max_write_batch = 64;
+    start("watermark");
+    pwr_pc_ctrl.hold = 1'b1;
+    hold_since = cycle;
+    for (int i = 0; i < 50; i++) void'(add_write(i % NUM_BANKS, 1, i / NUM_BANKS, 1));
+    for (int i = 0; i < 40; i++) void'(add_read(i % NUM_PORTS, (i * 5) % NUM_BANKS, 2, i % 32));
+    run_cycles(60);
+    pwr_pc_ctrl.hold = 1'b0;
+    drain("watermark");
+    column_runs(runs);
+    check(runs.size() >= 2 && runs[0].write && runs[0].length == 50 - int'(cfg.wq_low), $sformatf(
+          "first write run of %0d writes, %0d expected",
+          runs.size() != 0 ? runs[0].length : 0,
+          50 - int'(cfg.wq_low)
+          ));
+    check(runs.size() >= 2 && !runs[1].write && runs[1].length >= int'(cfg.min_read_batch),
+          "read run after the watermark batch shorter than the minimum");
+    finish_scenario();
+  endtask
+
+  // Bank 2 row A takes a stream of hits while an older request for row B waits.
+  task automatic test_bypass_limit();
+    int victim;
+    int other;
+    cfg = default_cfg();
+    start("bypass_limit");
+    for (int i = 0; i < 8; i++) void'(add_read(i % NUM_PORTS, 2, 10, i));
+    while (acts == 0) @(negedge clk);
+    other  = add_read(1, 9, 3, 3);
+    victim = add_read(1, 2, 11, 0);
+    for (int i = 0; i < 120; i++) void'(add_read(i % NUM_PORTS, 2, 10, (i + 8) % 32));
+    wait_issued(victim, 400, "bypass_limit");
+    check(requests[victim].bypass <= 8, "victim bypassed more than the limit");
+    check(requests[victim].bypass == 8, $sformatf(
+          "victim bypassed %0d times, the page should stay open up to the limit of 8",
+          requests[victim].bypass
+          ));
+    drain("bypass_limit");
+    check(disable_events >= 1, "no policy-disable event counted");
+    check(bypass_events >= 8, $sformatf("%0d bypass events counted", bypass_events));
+    finish_scenario();
+  endtask
+
+  // Refresh lands on a bank that keeps taking hits; hits after the refresh need a new ACT.
+  task automatic test_refresh_run();
+    cfg = default_cfg();
+    cfg.timing.refi = 16'd1600;
+    start("refresh_run");
+    enable_refresh();
+    for (int round = 0; round < 60; round++) begin
+      for (int i = 0; i < 24; i++) void'(add_read(i % NUM_PORTS, 6, 40, (round + i) % 32));
+      run_cycles(20);
+    end
+    drain("refresh_run");
+    check(refreshes >= 8, $sformatf("only %0d refreshes in the run", refreshes));
+    check(acts > 1, "refresh did not close the page held by the run");
+    finish_scenario();
+  endtask
+
+  // All-bank refresh with a peer that becomes ready three cycles later.
+  task automatic test_all_bank_refresh();
+    cfg = default_cfg();
+    cfg.ref_all_bank = 1'b1;
+    cfg.timing.refi = 16'd1200;
+    peer_delay = 3;
+    start("all_bank_refresh");
+    enable_refresh();
+    for (int round = 0; round < 40; round++) begin
+      for (int i = 0; i < 12; i++) void'(add_read(i % NUM_PORTS, (round + i) % NUM_BANKS, 7, i));
+      void'(add_write(round % NUM_BANKS, 8, round % 32, 1));
+      run_cycles(25);
+    end
+    drain("all_bank_refresh");
+    check(refab_seen >= 3, $sformatf("%0d all-bank refreshes", refab_seen));
+    peer_delay = 0;
+    finish_scenario();
+  endtask
+
+  // Second review, case 2: RAW batch capped at 16 writes while reads wait.
+  task automatic test_case2();
+    int r0;
+    int w40;
+    run_t runs[$];
+    int long_reads;
+    cfg = default_cfg();
+    cfg.max_write_batch = 16;
+    cfg.min_read_batch = 16;
+    start("case2_write_cap");
+    pwr_pc_ctrl.hold = 1'b1;
+    hold_since = cycle;
+    for (int i = 0; i < 40; i++) w40 = add_write((i * 3) % NUM_BANKS, 20 + i % 3, i % 32, 0);
+    run_cycles(30);
+    r0 = add_read(0, requests[w40].bank, requests[w40].row, requests[w40].col);
+    for (int i = 0; i < 30; i++) void'(add_read(1, 1 + (i % 3) * 4, 60, i));
+    run_cycles(20);
+    pwr_pc_ctrl.hold = 1'b0;
+    for (int i = 0; i < 300; i++) begin
+      if (read_backlog.size() + open_reads.size() < 24)
+        void'(add_read(1, 1 + (i % 3) * 4, 60, i % 32));
+      run_cycles(2);
+      if (requests[r0].issued) break;
+    end
+    check(requests[r0].issued, "case 2: R0 never issued");
+    column_runs(runs);
+    long_reads = 0;
+    foreach (runs[k]) begin
+      if (runs[k].write) begin
+        check(runs[k].length <= 16, $sformatf("case 2: write run of %0d writes", runs[k].length));
+      end else if (k > 0 && k < runs.size() - 1) begin
+        check(runs[k].length >= 16, $sformatf(
+              "case 2: read run of only %0d reads between write batches", runs[k].length));
+        long_reads++;
+      end
+    end
+    check(long_reads >= 1, "case 2: no read batch between write batches");
+    drain("case2_write_cap");
+    finish_scenario();
+  endtask
+
+  // Second review, case 3: a queued write hit on row Y must not keep a read for row X waiting.
+  // Ports 1 to 3 keep hits to open pages eligible, so no write batch starts.
+  function automatic void keep_reads_eligible(input int serial);
+    if (read_backlog.size() < 6) begin
+      for (int i = 0; i < 4; i++)
+      void'(add_read(1 + (serial + i) % 3, 8 + i, 5, (serial + i) % 32));
+    end
+  endfunction
+
+  task automatic test_case3();
+    int y_read;
+    int x_read;
+    int write_y;
+    cfg = default_cfg();
+    start("case3_read_conflict");
+    for (int i = 0; i < 60; i++) begin
+      keep_reads_eligible(i);
+      run_cycles(1);
+    end
+    write_y = add_write(3, 100, 0, 1);
+    run_cycles(2);
+    y_read = add_read(0, 3, 100, 1);
+    for (int i = 0; i < 200 && !requests[y_read].issued; i++) begin
+      keep_reads_eligible(i);
+      run_cycles(1);
+    end
+    check(requests[y_read].issued && !requests[write_y].issued,
+          "case 3: setup did not serve row Y with the write still queued");
+    x_read = add_read(0, 3, 200, 2);
+    for (int i = 0; i < 300 && !requests[x_read].issued; i++) begin
+      keep_reads_eligible(i);
+      run_cycles(1);
+    end
+    check(requests[x_read].issued,
+          "case 3: read to row X still waits behind the write hit on row Y");
+    drain("case3_read_conflict");
+    finish_scenario();
+  endtask
+
+  // Mirror of case 3: in a RAW batch the awaited write to row X sits behind read hits on row Y.
+  // A long tRCD keeps the row Y reads waiting when the batch starts.
+  task automatic test_case3_mirror();
+    int wx;
+    int rx;
+    cfg = default_cfg();
+    cfg.timing.rcd = 8'd80;
+    start("case3_raw_conflict");
+    for (int i = 0; i < 60; i++) begin
+      keep_reads_eligible(i);
+      run_cycles(1);
+    end
+    for (int i = 0; i < 3; i++) void'(add_read(0, 5, 300, i));
+    while (rules.act_at[5] < 0) begin
+      keep_reads_eligible(0);
+      run_cycles(1);
+    end
+    wx = add_write(5, 400, 7, 0);
+    run_cycles(1);
+    rx = add_read(0, 5, 400, 7);
+    wait_issued(wx, 300, "case 3 mirror");
+    wait_issued(rx, 300, "case 3 mirror");
+    drain("case3_raw_conflict");
+    finish_scenario();
+  endtask
+
+  // Second review, case 4: forwarded reads stop when the forward credit is used up, at any RL.
+  task automatic test_case4(input int rl);
+    int issued_fwd;
+    cfg = default_cfg();
+    cfg.timing.rl = 8'(rl);
+    start($sformatf("case4_fwd_credit_rl%0d", rl));
+    fwd_credit_stop = 1;
+    pwr_pc_ctrl.hold = 1'b1;
+    hold_since = cycle;
+    for (int i = 0; i < 24; i++) void'(add_write(i % NUM_BANKS, 9, i, 1));
+    run_cycles(20);
+    for (int i = 0; i < 24; i++) void'(add_read(i % NUM_PORTS, i % NUM_BANKS, 9, i));
+    run_cycles(20);
+    pwr_pc_ctrl.hold = 1'b0;
+    run_cycles(200);
+    issued_fwd = 0;
+    foreach (requests[k])
+      if (!requests[k].write && requests[k].issued && requests[k].fwd) issued_fwd++;
+    check(issued_fwd == RR_FWD_DEPTH, $sformatf(
+          "case 4: %0d forwarded reads issued on %0d credits", issued_fwd, RR_FWD_DEPTH));
+    fwd_credit_stop = 0;
+    drain("case4");
+    issued_fwd = 0;
+    foreach (requests[k]) if (!requests[k].write && requests[k].fwd) issued_fwd++;
+    check(issued_fwd == 24, $sformatf("case 4: %0d of 24 reads forwarded", issued_fwd));
+    finish_scenario();
+  endtask
+
+  // Hold and close-all with pages open, then the status outputs.
+  task automatic test_power();
+    cfg = default_cfg();
+    start("power_close");
+    for (int i = 0; i < 16; i++) void'(add_read(i % NUM_PORTS, i, 12, 0));
+    for (int i = 0; i < 16; i++) void'(add_read(i % NUM_PORTS, i, 12, 1));
+    run_cycles(14);
+    pwr_pc_ctrl.hold = 1'b1;
+    hold_since = cycle;
+    pwr_pc_ctrl.close_all = 1'b1;
+    run_cycles(80);
+    check(rules.all_closed(4 * cycle), "banks still open after close-all");
+    check(pc_pwr_status.closed, "closed status not set after close-all");
+    check(!pc_pwr_status.empty || unissued_count() == 0, "empty status with reads queued");
+    pwr_pc_ctrl.close_all = 1'b0;
+    pwr_pc_ctrl.hold = 1'b0;
+    drain("power_close");
+    run_cycles(10);
+    check(pc_pwr_status.empty, "empty status not set after the queues drained");
+    finish_scenario();
+  endtask
+
+  // Random traffic with locality, refresh on, and run-time policy mode changes.
+  task automatic test_random(input int seed_offset);
+    policy_mode_e modes[3];
+    cfg = default_cfg();
+    cfg.timing.refi = 16'd3200;
+    modes = '{POLICY_ADAPTIVE, POLICY_CLOSED, POLICY_OPEN};
+    start($sformatf("random_%0d", seed_offset));
+    enable_refresh();
+    for (int round = 0; round < 120; round++) begin
+      int bank;
+      int row;
+      bank = $urandom_range(0, NUM_BANKS - 1);
+      row  = $urandom_range(0, 7);
+      if (round % 40 == 39) cfg.policy_mode = modes[(round/40+1)%3];
+      for (int i = 0; i < $urandom_range(2, 12); i++) begin
+        int kind;
+        kind = $urandom_range(0, 9);
+        if (kind < 6) begin
+          void'(add_read($urandom_range(0, 3), bank, row, $urandom_range(0, 31)));
+        end else if (kind < 9) begin
+          void'(add_write(bank, row, $urandom_range(0, 31), 1'($urandom_range(0, 1))));
+        end else begin
+          void'(add_read(
+              $urandom_range(
+                  0, 3
+              ),
+              $urandom_range(
+                  0, NUM_BANKS - 1
+              ),
+              $urandom_range(
+                  0, 7
+              ),
+              $urandom_range(
+                  0, 31)
+          ));
+        end
+      end
+      run_cycles($urandom_range(1, 12));
+    end
+    drain("random");
+    finish_scenario();
+  endtask
+
+  // MAIN
+  initial begin
+    int seed;
+    checks = 0;
+    errors = 0;
+    peer_delay = 0;
+    hold_since = 0;
+    rst_n = 1'b0;
+    cfg = default_cfg();
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    test_basic();
+    test_dual_column();
+    test_watermark();
+    test_bypass_limit();
+    test_case2();
+    test_case3();
+    test_case3_mirror();
+    test_case4(8);
+    test_case4(24);
+    test_case4(60);
+    test_power();
+    test_refresh_run();
+    test_all_bank_refresh();
+    test_random(0);
+    test_random(1);
+
+    $display("pc: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "pc: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
