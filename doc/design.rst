@@ -1,0 +1,125 @@
+Sanibel-HBMC design notes
+=========================
+
+These notes describe how the controller is built inside. What is seen at the ports and registers is
+specified in the interface specification (doc/interface.rst), which wins where the two disagree.
+
+Units
+-----
+
+Every unit runs on ``clk``. The reset input is synchronized once in ``sbm_rst_sync`` and drives the
+asynchronous reset of every control flop.
+
+=====================  =========  ==============================================================
+Unit                   Instances  Owns
+=====================  =========  ==============================================================
+``sbm_axi_port``       4          AXI channels, burst split, strobes, B order, per-ID R order
+``sbm_addr_map``       8          Bit-select decode and XOR bank hash, one per port and direction
+``sbm_port_arb``       4          Two grants per cycle into one queue, credits, QoS and urgency
+``sbm_pc``             2          One pseudo-channel engine (the six units below)
+``sbm_read_queue``     2          Read CAM, payload, RAW wait and forward flags
+``sbm_write_queue``    2          Write CAM, payload, write data buffer, RAW lookup
+``sbm_reorder_cam``    4          Self-compacting age-ordered CAM inside each queue
+``sbm_page_policy``    2          Hit updates, page match, auto-precharge, bypass counts
+``sbm_bank_timing``    2          Bank state and every inter-command constraint
+``sbm_scheduler``      2          Column and row picks, batching, command and data pipeline
+``sbm_refresh``        2          Per-bank and all-bank refresh, debt, pull-in
+``sbm_read_return``    1          Read data assembly and the return buffers
+``sbm_init_power``     1          Init table, power-down, self-refresh
+``sbm_regs``           1          APB4 registers and counters
+``sbm_dfi_mux``        1          Places both pseudo-channels on the four DFI phases
+``sbm_ram_1r1w``       many       RAM wrapper, flops or register-file macros
+=====================  =========  ==============================================================
+
+Data flow
+---------
+
+A read burst is split in its port into one 32-byte access per cycle. Each access is mapped to its
+pseudo-channel, bank, row and column, takes a slot in the port's partition of that pseudo-channel's
+return buffer, and joins the list of its ID. It then asks the read arbiter of its pseudo-channel for
+a grant. A granted access enters the read queue in the next cycle, where it looks up the write queue
+for a matching write. The scheduler issues it, the DFI returns its data, the read return writes the
+data into the reserved slot, and the port sends it on R when its ID's order allows.
+
+A write burst is accepted on AW first. Its W beats become write accesses that carry 256 data bits
+and 32 strobes. A granted write takes a write-queue entry and a write-buffer slot in the same cycle.
+B is sent once every beat of the burst has been granted. The scheduler later issues the write, reads
+its data from the buffer and places it on the DFI write-data lanes WL CK after the command.
+
+Interfaces between units
+------------------------
+
+"Cycle" means the controller clock and CK the DRAM clock, four per cycle.
+
+- The port holds a registered access until the arbiter of its pseudo-channel grants it. The grant
+  is combinational from the request and the arbiter's registered credits, and the access appears on
+  the arbiter's insert lane in the next cycle. Lane 0 is older in the queue than lane 1.
+- The arbiters keep credits for queue entries and, for writes, for even and odd write-buffer slots.
+  The queues hand credits back as entries and slots free. Lane 0 takes an even slot and lane 1 an
+  odd slot, so the two inserts of a cycle never meet in one RAM bank.
+- A read inserted in cycle t looks up the write queue's registered state of cycle t. A write picked
+  in cycle t broadcasts its tag in the same cycle, which also releases a read inserted in cycle t.
+- Queue views are registered. A pick in cycle t marks its entry issued, the entry pops in cycle t+1,
+  and its payload comes out of the queue in cycle t+1.
+- The bank timing unit sees each command in its pick cycle and gives readiness for the next cycle's
+  picks, per column slot, at CK resolution. Every command then passes the same fixed pipeline, so
+  relative timing is kept.
+- Each pseudo-channel keeps credits for the read return: one per read in flight and one per
+  forwarded block waiting for its turn.
+- The DFI mux registers every command and write-data phase once.
+
+Reorder queues
+--------------
+
+Each queue is a 64-entry CAM whose position is age. Only the arbitration fields move: valid, bank,
+row, column, port, hit, issued, bypass count, RAW state and a pointer into the payload flops. The
+payload is written once at insert and read once at issue. Two entries can be pushed at the tail and
+two popped from any position in one cycle. The compaction select comes from the registered issued
+marks, so each entry takes its next value from itself, +1 or +2, through one level of muxes.
+
+The write buffer holds 128 slots per pseudo-channel as two copies (one per column slot) of two
+banks (even and odd slots). Each bank is a 64 x 256 RAM with one read and one write port, so two
+inserts and two issue reads per cycle never collide. A slot carries a count of pending forwards and
+returns to its free list only when its data has gone to the DFI and the count is zero.
+
+Page policy
+-----------
+
+The policy follows "Adaptive DRAM Page Policy to Optimize for Temporal Access Locality" (section
+Description). Hit bits in both queues are kept current by broadcasts of the commands picked in each
+cycle. The auto-precharge of a column is decided in its pick cycle from registered per-bank
+page-match flags, so the bank timing unit knows at once that the bank is closing. Bypass counts are
+kept per entry, because a single shared counter reset when the oldest request leaves cannot bound
+the count of the next-oldest request.
+
+Scheduler
+---------
+
+The issue loop closes in one cycle from registered state. The column pick runs 16 disjoint searches,
+one per bank group and port, for the oldest eligible entry, then takes the oldest of the 16
+candidates and the oldest remaining one with another bank group and port by 6-bit position
+compares. Two 64-entry searches in series would not fit the cycle. The command, its auto-precharge
+bit and the payload read are pipelined after the pick.
+
+Read return
+-----------
+
+Each pseudo-channel's return buffer has four port partitions of 64 slots. A slot is reserved when
+the beat is split, so a read that has been admitted can always complete. The assembler writes the
+reads of one issue cycle together, and forwarded data joins the stream in issue order through a
+16-block forward buffer.
+
+RAMs
+----
+
+========================  =============  ============================================
+Array                     Per PC         Implementation
+========================  =============  ============================================
+Write data buffer         128 x 256      2 copies x 2 banks of 64 x 256, 1R1W macros
+Read return buffer        256 x 256      4 port banks of 64 x 256, 1R1W macros
+Forward data buffer       16 x 256       Flops
+Masks, payloads, lists    under 4 Kbit   Flops
+========================  =============  ============================================
+
+Arrays over 4,096 bits map onto register-file macros of the PDK in synthesis (define
+``SBM_SYNTH_MACROS``), and a simulation model of each macro is kept with the RTL.
