@@ -1,8 +1,4 @@
-# Run with the flow's make target "run", which sets its variables.
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-read_spef $::env(RESULTS_DIR)/6_final.spef
-
+# Sourced once the final layout is loaded with its extracted parasitics.
 set failures {}
 
 # TIMING
