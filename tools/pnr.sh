@@ -8,7 +8,8 @@ out=$(realpath -m "$2")
 root=$(pwd)
 layout_exe=$(command -v laypnr)
 flow_args="DESIGN_CONFIG=$root/syn/config.mk WORK_HOME=$out DESIGN_NAME=$unit \
-  SYNTH_NETLIST_FILES=$out/synth/$unit.v OPENROAD_EXE=$layout_exe NUM_CORES=${PNR_CORES:-2}"
+  SYNTH_NETLIST_FILES=$out/synth/$unit.v OPENROAD_EXE=$layout_exe NUM_CORES=${PNR_CORES:-2} \
+  PNR_ALIGN_VIRTUAL_CLOCKS=1"
 results=$out/results/asap7/$unit/base
 
 # SYNTHESIS
@@ -27,9 +28,12 @@ make -f "$FLOW_HOME/Makefile" $flow_args -o "$results/1_2_yosys.v" -o "$results/
   finish > "$out/flow.log" 2>&1
 
 # CHECKS
-make -f "$FLOW_HOME/Makefile" $flow_args RUN_SCRIPT="$root/syn/pnr_check.tcl" run > "$out/check.log" 2>&1 ||
-  { grep '^check' "$out/check.log"; exit 1; }
-grep '^check' "$out/check.log"
+status=0
+for corner in WC BC; do
+  make -f "$FLOW_HOME/Makefile" $flow_args CORNERS=$corner RUN_SCRIPT="$root/tools/pnr_check.tcl" \
+    PNR_CRITERIA="$root/syn/pnr_check.tcl" run > "$out/check_$corner.log" 2>&1 || status=1
+  grep '^check' "$out/check_$corner.log" | sed "s/^/$unit /"
+done
 
 # EQUIVALENCE
 # The checker refuses inputs in its working folder, so they go one folder below it.
@@ -64,5 +68,6 @@ hints: ['in/stages']
 threads: ${PNR_CORES:-2}
 budget_wall_s: 1800
 JOB
-(cd "$eq" && eqcheck --config job.yaml > eqcheck.log 2>&1) || { tail -n 3 "$eq/eqcheck.log"; exit 1; }
-grep 'Verdict' "$eq/eqcheck.log"
+(cd "$eq" && eqcheck --config job.yaml > eqcheck.log 2>&1) || status=1
+grep 'Verdict' "$eq/eqcheck.log" | sed "s/^.*Verdict/$unit equivalence/"
+exit $status
