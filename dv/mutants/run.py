@@ -1,57 +1,146 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run its catching test.
 
-A mutant is killed when its test fails, the testbench's cycle watchdog included. A build error
-or a wall-clock time-out is no kill. Only units named in dv/mutants/ci_units.txt are run by
-default; every mutant that runs must be killed, else the run fails.
+A mutant is killed when a seed of its test that passes on the unchanged RTL fails with it, the
+testbench's cycle watchdog included. A build error or a wall-clock time-out is no kill. By default
+only rows whose test is listed in dv/mutants/ci_units.txt run, and the run fails unless each of
+them is killed or waived in the table's note column ("waived: reason").
 """
 import argparse
+import concurrent.futures
+import importlib.util
+import json
 import shutil
-import subprocess
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from draw import ROOT, read_table, write_table  # noqa: E402
 
-COPY = ["rtl", "dv", "Makefile", "tools", "formal"]
-BUILD_ERROR = 2
-WALL_LIMIT = 600
+COPY = ["rtl", "dv", "Makefile", "tools"]
+CI_UNITS = ROOT / "dv/mutants/ci_units.txt"
+MAX_WAIVED = 2
 
 
-def apply(row, tree):
-    path = tree / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    hits = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(hits) != 1:
-        return False
-    indent = lines[hits[0]][: len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
-    lines[hits[0]] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
-    return True
-
-
-def run(row):
-    tree = ROOT / "build/mutants" / row["id"]
+# COPIES
+def make_tree(tree):
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
     for name in COPY:
         source = ROOT / name
         if source.is_dir():
-            shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("build"))
+            shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("build", "__pycache__"))
         elif source.exists():
             shutil.copy2(source, tree / name)
-    if not apply(row, tree):
-        return "line-gone"
-    try:
-        result = subprocess.run([sys.executable, "dv/run_tests.py", "--only", row["test"]],
-                                cwd=tree, capture_output=True, text=True, timeout=WALL_LIMIT)
-    except subprocess.TimeoutExpired:
-        return "timeout"
-    if result.returncode == BUILD_ERROR:
+
+
+def find_line(lines, row):
+    """Index of the row's line, or None unless exactly one line matches."""
+    hits = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(hits) > 1 and row["context"]:
+        def above(index):
+            for line in reversed(lines[:index]):
+                if line.split("//", 1)[0].strip():
+                    return line.strip()
+            return ""
+        hits = [index for index in hits if above(index) == row["context"]]
+    return hits[0] if len(hits) == 1 else None
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    if not path.exists() or row["new"] == row["old"]:
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    index = find_line(lines, row)
+    if index is None:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+# TEST RUNS
+def load_runner(tree, jobs):
+    """The copy's own test runner, building inside the copy with the given job count."""
+    spec = importlib.util.spec_from_file_location(f"run_tests_{tree.name}", tree / "dv/run_tests.py")
+    runner = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(runner)
+    runner.VERILATOR_JOBS = str(jobs)
+    return runner
+
+
+def run_test(tree, test_name, jobs):
+    """Outcome per seed: {seed: 'pass' | 'fail' | 'timeout'}, or a string for a failed build."""
+    runner = load_runner(tree, jobs)
+    unit, unit_builds = runner.unit_tests([])
+    top, top_builds = runner.top_tests([])
+    builds = {**unit_builds, **top_builds}
+    tests = [test for test in unit + top if test.name == test_name]
+    if not tests:
+        return "no-test"
+    key = tests[0].build_key
+    if builds.get(key) is None:
         return "build-error"
-    return "killed" if result.returncode else "survived"
+    (runner.BUILD / key).parent.mkdir(parents=True, exist_ok=True)
+    limit = runner.TOP_BUILD_TIMEOUT_S if key == "top" else runner.UNIT_BUILD_TIMEOUT_S
+    status, output = runner.run_logged(builds[key], runner.build_log(key), limit)
+    if status != 0:
+        return "timeout" if "timeout after" in output else "build-error"
+    seeds = {}
+    for test in tests:
+        log = runner.LOGS / f"{test.name.replace('/', '_')}.{test.seed}.log"
+        status, output = runner.run_logged(test.command, log, test.timeout)
+        if status == -1 and "timeout after" in output:
+            seeds[test.seed] = "timeout"
+        else:
+            seeds[test.seed] = "pass" if runner.judge(test, status, output) is None else "fail"
+    return seeds
+
+
+def baseline(build, test_name, jobs):
+    """Seeds of the test on the unchanged RTL, cached per test for one run of this script."""
+    cache = build / "baseline" / f"{test_name.replace('/', '_')}.json"
+    if cache.exists():
+        return json.loads(cache.read_text())
+    tree = build / "baseline" / test_name.replace("/", "_")
+    make_tree(tree)
+    seeds = run_test(tree, test_name, jobs)
+    shutil.rmtree(tree, ignore_errors=True)
+    cache.parent.mkdir(parents=True, exist_ok=True)
+    cache.write_text(json.dumps(seeds))
+    return seeds
+
+
+def judge(reference, seeds):
+    if isinstance(seeds, str):
+        return seeds
+    if isinstance(reference, str) or "pass" not in reference.values():
+        return "no-baseline"
+    if any(reference[seed] == "pass" and seeds.get(seed) == "fail" for seed in reference):
+        return "killed"
+    if any(reference[seed] == "pass" and seeds.get(seed) == "timeout" for seed in reference):
+        return "timeout"
+    return "survived"
+
+
+def run_row(row, build, jobs, keep):
+    tree = build / row["id"]
+    make_tree(tree)
+    if not apply(row, tree):
+        shutil.rmtree(tree, ignore_errors=True)
+        return "line-gone"
+    seeds = run_test(tree, row["test"], jobs)
+    if not keep:
+        shutil.rmtree(tree, ignore_errors=True)
+    return seeds
+
+
+def accepted(row):
+    return row["status"] == "killed" or (
+        row["status"] == "survived" and row["note"].startswith("waived:"))
 
 
 def main():
@@ -59,29 +148,59 @@ def main():
     parser.add_argument("--all", action="store_true", help="run every row, not only CI units")
     parser.add_argument("--id", nargs="*", help="run only these rows")
     parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
+    parser.add_argument("--build", default="build/mutants", help="folder for the copies")
+    parser.add_argument("--jobs", type=int, default=2, help="Verilator jobs per build")
+    parser.add_argument("--parallel", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     args = parser.parse_args()
 
-    ci_file = ROOT / "dv/mutants/ci_units.txt"
-    ci_units = set(ci_file.read_text().split()) if ci_file.exists() else set()
+    build = (ROOT / args.build).resolve()
+    ci_units = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
     rows = read_table()
     if not rows:
-        print("mutants: table is empty")
+        print("mutants: the table is empty")
         return 1
-    failed = 0
-    ran = 0
-    for row in rows:
-        if args.id and row["id"] not in args.id:
-            continue
-        if not (args.all or args.id or row["unit"] in ci_units):
-            continue
-        row["status"] = run(row)
-        ran += 1
-        failed += row["status"] != "killed"
-        print(f"{row['id']} {row['unit']:12} {row['test']:24} {row['status']}", flush=True)
+    waived = [row["id"] for row in rows if row["note"].startswith("waived:")]
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED}")
+        return 1
+
+    selected = [row for row in rows
+                if (not args.id or row["id"] in args.id)
+                and (args.all or args.id or row["test"] in ci_units)]
+    if not selected:
+        print("mutants: no rows selected (check dv/mutants/ci_units.txt)")
+        return 1
+    shutil.rmtree(build / "baseline", ignore_errors=True)
+
+    # BASELINES
+    references = {}
+    for test_name in sorted({row["test"] for row in selected}):
+        references[test_name] = baseline(build, test_name, args.jobs)
+        print(f"baseline {test_name:22} {references[test_name]}", flush=True)
+
+    # MUTANTS
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
+        futures = {pool.submit(run_row, row, build, args.jobs, args.keep): row for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            seeds = future.result()
+            row["status"] = judge(references[row["test"]], seeds)
+            detail = "" if isinstance(seeds, str) else " ".join(
+                f"{seed}:{outcome}" for seed, outcome in sorted(seeds.items()))
+            print(f"{row['id']} {row['unit']:12} {row['test']:18} {row['status']:11} {detail}",
+                  flush=True)
+
+    # SUMMARY
+    failed = [row for row in selected if not accepted(row)]
+    for row in failed:
+        print(f"mutants: {row['id']} {row['status']} ({row['file']}: {row['old']})")
     if args.record:
         write_table(rows)
-    print(f"mutants: {ran - failed} passed, {failed} failed")
-    return 1 if failed or not ran else 0
+    killed = sum(row["status"] == "killed" for row in selected)
+    print(f"mutants: {len(selected)} run, {killed} killed, {len(selected) - killed - len(failed)} "
+          f"waived, {len(failed)} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
