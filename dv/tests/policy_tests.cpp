@@ -1,3 +1,6 @@
+#include <algorithm>
+#include <set>
+
 #include "traffic.h"
 
 namespace sbm {
@@ -541,6 +544,227 @@ class AdaptivePreOtherHit : public PolicyTest {
   uint64_t budget() const override { return 400000; }
 };
 SBM_REGISTER_TEST("adaptive_pre_other_hit", AdaptivePreOtherHit);
+
+// READ CONFLICT WITH ONLY WRITE HITS QUEUED
+// Eight writes to page X of bank b sit in the write queue below every batch trigger, because port
+// 3 keeps reads of another bank eligible. Port 0 opens X with four reads, then port 2 reads bank b
+// at row Y. Once no read hit to b is left, the PRE of b must take a free row slot of the pseudo-
+// channel as soon as tRAS and tRTP allow, although the write queue still hits X.
+class PreConflictWriteHits : public PolicyTest {
+  static constexpr uint64_t kSlack = 12;   // free row slots allowed for the command pipeline
+
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    h.add_listener(&watch_);
+    Draw draw(h.seed());
+    unsigned reached = 0;
+    for (int round = 0; round < 8; round++) {
+      int pc = int(draw.below(kNumPc));
+      int bank = int(draw.below(kNumBanks));
+      int busy_bank = (((bank >> 2) + 1 + int(draw.below(3))) % 4) * 4 + int(draw.below(4));
+      int x = int(draw.below(kNumRows));
+      int y = (x + 1 + int(draw.below(kNumRows - 1))) % kNumRows;
+      int busy_rows[2] = {int(draw.below(kNumRows)), int(draw.below(kNumRows))};
+
+      auto other = std::make_shared<Draw>(h.seed() * 11 + uint64_t(round));
+      traffic_.set_limits(32, 32);
+      traffic_.set_source(3, [=](Access& access) {
+        int row = busy_rows[other->below(2)];
+        access = read_access(uint8_t(other->below(kIdCount)), page_address(pc, busy_bank, row, int(other->below(kNumCols))));
+        return true;
+      });
+      cycles(h, 300);
+
+      watch_.arm(pc, bank);
+      for (int col = 16; col < 24; col++) h.axi(1).write_block(uint8_t(col), page_address(pc, bank, x, col), draw.block());
+      if (!wait(h, [&h] { return h.axi(1).idle(); }, 2000, "writes to X")) return;
+      cycles(h, 20);
+      for (int col = 0; col < 4; col++) h.axi(0).read_incr(uint8_t(col), page_address(pc, bank, x, col), 1);
+      if (!wait(h, [&h] { return h.axi(0).idle(); }, 2000, "reads of X")) return;
+      cycles(h, 20);
+
+      watch_.conflict_ar = 0;
+      h.axi(2).read_incr(7, page_address(pc, bank, y, int(draw.below(kNumCols))), 1);
+      if (!wait(h, [&h] { return h.axi(2).idle(); }, 12000, "read of Y")) return;
+      traffic_.stop();
+      settle(h, 20000, "round end");
+
+      const RowWatch& w = watch_;
+      if (w.wrote || w.open_row != -1 || w.opened_row != x || !w.conflict_ar || !w.closed) {
+        h.note("round %d: page X not held by write hits alone when the conflict arrived, not checked", round);
+        continue;
+      }
+      reached++;
+      uint64_t start = std::max({w.conflict_ar + 8, w.last_read + (h.timing().rtp + 3) / 4,
+                                 w.opened + (h.timing().ras + 3) / 4}) + 1;
+      uint64_t free_slots = 0;
+      for (uint64_t cycle = start; cycle < w.closed; cycle++) free_slots += !w.row_cycles.count(cycle);
+      h.note("round %d: PC%d bank %d closed %llu cycles after the conflict AR, %llu free row slots after tRAS and "
+             "tRTP", round, pc, bank, (unsigned long long)(w.closed - w.conflict_ar), (unsigned long long)free_slots);
+      expect(h, free_slots <= kSlack,
+             "round %d: PC%d bank %d stayed open at row %d for %llu free row slots while a read of row %d waited and "
+             "only write hits held the page", round, pc, bank, x, (unsigned long long)free_slots, y);
+    }
+    expect(h, reached >= 4, "only %u of 8 rounds reached a page held by write hits alone", reached);
+  }
+
+  bool wait(Harness& h, const std::function<bool()>& condition, uint64_t max_cycles, const char* what) {
+    for (uint64_t i = 0; i < max_cycles; i++) {
+      if (condition()) return true;
+      cycles(h, 1);
+    }
+    h.error("%s did not complete in %llu cycles", what, (unsigned long long)max_cycles);
+    return false;
+  }
+
+  void on_ar(uint64_t cycle, int port, const AxiReadBurst&) override {
+    if (port == 2) watch_.conflict_ar = cycle;
+  }
+
+  // Row commands of one pseudo-channel and the state of one bank
+  struct RowWatch : public Listener {
+    void arm(int pc_value, int bank_value) {
+      *this = RowWatch();
+      pc = pc_value;
+      bank = bank_value;
+    }
+    void on_dram_cmd(const DramCommand& command) override {
+      if (command.pc != pc) return;
+      bool row = command.op != DramOp::kRd && command.op != DramOp::kWr;
+      if (row) row_cycles.insert(command.cycle);
+      bool all = command.op == DramOp::kPrea || command.op == DramOp::kRefAb;
+      if (!all && command.bank != bank) return;
+      switch (command.op) {
+        case DramOp::kAct:
+          if (!closed) {
+            open_row = command.row;
+            opened_row = command.row;
+            opened = command.cycle;
+          }
+          break;
+        case DramOp::kRd:
+        case DramOp::kWr:
+          if (open_row < 0) break;
+          wrote |= command.op == DramOp::kWr;
+          if (command.op == DramOp::kRd) last_read = command.cycle;
+          if (command.ap) close(command.cycle);
+          break;
+        default:
+          if (row && open_row >= 0) close(command.cycle);
+          break;
+      }
+    }
+    void close(uint64_t cycle) {
+      open_row = -1;
+      if (conflict_ar && !closed) closed = cycle;
+    }
+    int pc = -1, bank = -1;
+    int open_row = -1, opened_row = -1;
+    uint64_t opened = 0, last_read = 0, conflict_ar = 0, closed = 0;
+    bool wrote = false;
+    std::set<uint64_t> row_cycles;
+  };
+  RowWatch watch_;
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("pre_conflict_write_hits", PreConflictWriteHits);
+
+// REFRESH PULL-IN
+// Power-down is off, so an idle channel keeps pulling refresh in until its debt reaches
+// -PULLIN_LIMIT, counted by the DRAM model as that or one less. The DRAM model flags anything
+// further. A second run with PULLIN_LIMIT 0 must pull nothing in.
+class RefreshPullin : public PolicyTest {
+  void run(Harness& h) override {
+    const unsigned limits[2] = {6, 0};
+    for (int index = 0; index < 2; index++) {
+      unsigned limit = limits[index];
+      if (index > 0) h.reset();
+      refresh_.pullin_limit = limit;
+      traffic_.clear_sources();
+      init(h);
+      h.apb_write_ok(reg::kPower, reg::power(false, 256));
+      MixShape shape;
+      shape.count = 100;
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + uint64_t(index), p, shape));
+      settle(h, 50000, "traffic");
+
+      // The first interval boundaries of the stretch may still see refreshes that traffic postponed
+      cycles(h, 2000);
+      int64_t lowest[kNumPc] = {0, 0};
+      int64_t highest[kNumPc] = {-100, -100};
+      for (int cycle = 0; cycle < 3000; cycle++) {
+        cycles(h, 1);
+        for (int pc = 0; pc < kNumPc; pc++) {
+          lowest[pc] = std::min(lowest[pc], h.dram().refresh_debt(pc));
+          highest[pc] = std::max(highest[pc], h.dram().refresh_debt(pc));
+        }
+      }
+      for (int pc = 0; pc < kNumPc; pc++) {
+        h.note("PULLIN_LIMIT %u: PC%d debt between %lld and %lld while idle", limit, pc, (long long)lowest[pc],
+               (long long)highest[pc]);
+        expect(h, lowest[pc] <= -int64_t(limit), "PULLIN_LIMIT %u: PC%d debt never below %lld in 3,000 idle cycles",
+               limit, pc, (long long)lowest[pc]);
+        expect(h, highest[pc] <= 1 - int64_t(limit),
+               "PULLIN_LIMIT %u: PC%d debt reached %lld in an idle stretch, so refresh was not pulled in again",
+               limit, pc, (long long)highest[pc]);
+      }
+    }
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("refresh_pullin", RefreshPullin);
+
+// POWER-DOWN EXIT
+// PD_IDLE 16. After each quiet stretch that reached power-down, one port writes or reads a block,
+// which must complete with its data after a PDX. A last stretch with no traffic at all must be
+// ended by refresh reaching the urgent level, which wakes the channel for its refresh.
+class PdExitTraffic : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    h.apb_write_ok(reg::kPower, reg::power(true, 16));
+    Draw draw(h.seed());
+    std::vector<uint32_t> blocks;
+    for (int i = 0; i < 8; i++) blocks.push_back(block_address(draw.below(uint64_t(1) << 25)));
+    for (int round = 0; round < 12; round++) {
+      uint64_t entries = log_.pde;
+      cycles(h, 400);
+      expect(h, log_.pde > entries, "round %d: no power-down entry in 400 quiet cycles with PD_IDLE 16", round);
+      uint64_t exits = log_.pdx;
+      bool asleep = log_.pde > log_.pdx;
+      int port = int(draw.below(kNumPorts));
+      uint32_t addr = blocks[draw.below(blocks.size())];
+      if (round % 2 == 0) {
+        h.axi(port).write_block(uint8_t(round), addr, draw.block(), draw.below(2) ? 0xffffffffu : draw.strobe());
+      } else {
+        h.axi(port).read_incr(uint8_t(round), addr, 1);
+      }
+      settle(h, 2000, "access in power-down");
+      expect(h, !asleep || log_.pdx > exits, "round %d: access in power-down completed without a PDX", round);
+    }
+
+    // Refresh wakes an idle channel once its debt reaches the urgent level
+    uint64_t exits = log_.pdx;
+    uint64_t refreshes = total_refreshes();
+    cycles(h, 4000);
+    h.note("quiet stretch: %llu PDX, %llu REFPB", (unsigned long long)(log_.pdx - exits),
+           (unsigned long long)(total_refreshes() - refreshes));
+    expect(h, log_.pdx > exits && total_refreshes() > refreshes,
+           "no PDX and refresh in 4,000 quiet cycles in power-down (%llu PDX, %llu REFPB)",
+           (unsigned long long)(log_.pdx - exits), (unsigned long long)(total_refreshes() - refreshes));
+  }
+
+  uint64_t total_refreshes() const {
+    uint64_t total = 0;
+    for (int pc = 0; pc < kNumPc; pc++) {
+      for (int bank = 0; bank < kNumBanks; bank++) total += log_.refpb[pc][bank];
+    }
+    return total;
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("pd_exit_traffic", PdExitTraffic);
 
 // POLICY MODES
 // The same locality traffic in closed, open and adaptive mode, checking the auto-precharge bit of

@@ -200,5 +200,162 @@ class RegLockAfterInit : public RegisterTest {
 };
 SBM_REGISTER_TEST("reg_lock_after_init", RegLockAfterInit);
 
+// EVENT COUNTERS
+// Cleared while the channel is idle, then page-local and random traffic in adaptive mode, and read
+// once the channel is idle again, so every counted command has reached the DFI. A frozen stretch of
+// traffic must leave every counter as it was, and counting resumes after the freeze.
+class Counters : public RegisterTest {
+  struct Tally {
+    uint64_t act[kNumPc][kNumBanks] = {};
+    uint64_t hit[kNumPc][kNumBanks] = {};
+    uint64_t busy[kNumPc] = {};
+  };
+
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    MixShape shape;
+    for (int page = 0; page < 6; page++) {
+      for (uint32_t addr : page_blocks(block_address(draw.below(uint64_t(1) << 25)))) shape.pool.push_back(addr);
+    }
+    shape.count = 300;
+    run_traffic(h, shape, 1);
+
+    h.apb_write_ok(reg::kCtrl, reg::kCtrlCntClear);
+    tally_ = Tally();
+    compare(h, "after CNT_CLEAR");
+    run_traffic(h, shape, 2);
+    compare(h, "after traffic");
+    for (int pc = 0; pc < kNumPc; pc++) {
+      uint64_t hits = 0;
+      for (int bank = 0; bank < kNumBanks; bank++) hits += tally_.hit[pc][bank];
+      uint32_t bypasses = h.apb_read(reg::kCntBypass + 16 * uint32_t(pc));
+      uint32_t disables = h.apb_read(reg::kCntDisable + 16 * uint32_t(pc));
+      h.note("PC%d: %llu hits, CNT_BYPASS %u, CNT_DISABLE %u", pc, (unsigned long long)hits, bypasses, disables);
+      expect(h, bypasses <= hits, "PC%d: CNT_BYPASS %u above the %llu page hits on the DFI", pc, bypasses,
+             (unsigned long long)hits);
+    }
+
+    h.apb_write_ok(reg::kCtrl, reg::kCtrlCntFreeze);
+    Tally frozen = tally_;
+    run_traffic(h, shape, 3);
+    tally_ = frozen;
+    compare(h, "after traffic with CNT_FREEZE set");
+    h.apb_write_ok(reg::kCtrl, 0);
+    run_traffic(h, shape, 4);
+    compare(h, "after the freeze ended");
+
+    h.apb_write_ok(reg::kCtrl, reg::kCtrlCntClear);
+    tally_ = Tally();
+    compare(h, "after the second CNT_CLEAR");
+  }
+
+  void run_traffic(Harness& h, const MixShape& shape, uint64_t salt) {
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 8 + salt, p, shape));
+    settle(h, 50000, "traffic");
+    cycles(h, 300);
+  }
+
+  void compare(Harness& h, const char* when) {
+    for (int pc = 0; pc < kNumPc; pc++) {
+      for (int bank = 0; bank < kNumBanks; bank++) {
+        uint32_t offset = 64 * uint32_t(pc) + 4 * uint32_t(bank);
+        uint32_t act = h.apb_read(reg::kCntAct + offset);
+        uint32_t hit = h.apb_read(reg::kCntHit + offset);
+        expect(h, act == uint32_t(tally_.act[pc][bank]), "%s: CNT_ACT[%d][%d] reads %u, %llu ACT on the DFI", when, pc,
+               bank, act, (unsigned long long)tally_.act[pc][bank]);
+        expect(h, hit == uint32_t(tally_.hit[pc][bank]), "%s: CNT_HIT[%d][%d] reads %u, %llu hits on the DFI", when, pc,
+               bank, hit, (unsigned long long)tally_.hit[pc][bank]);
+      }
+      uint32_t busy = h.apb_read(reg::kCntBusy + 16 * uint32_t(pc));
+      expect(h, busy == uint32_t(tally_.busy[pc]), "%s: CNT_BUSY[%d] reads %u, %llu column data phases on the DFI", when,
+             pc, busy, (unsigned long long)tally_.busy[pc]);
+    }
+  }
+
+  void on_dram_cmd(const DramCommand& command) override {
+    if (command.pc < 0) return;
+    int pc = command.pc;
+    switch (command.op) {
+      case DramOp::kAct:
+        tally_.act[pc][command.bank]++;
+        first_done_[pc][command.bank] = false;
+        break;
+      case DramOp::kRd:
+      case DramOp::kWr:
+        tally_.busy[pc] += 2;
+        if (first_done_[pc][command.bank]) tally_.hit[pc][command.bank]++;
+        first_done_[pc][command.bank] = true;
+        break;
+      default:
+        break;
+    }
+  }
+
+  Tally tally_;
+  bool first_done_[kNumPc][kNumBanks] = {};
+};
+SBM_REGISTER_TEST("counters", Counters);
+
+// PROGRAMMED INIT TABLE
+// A table with other mode-register opcodes, per-pseudo-channel entries, a NOP wait in the middle
+// and LAST at entry 9 runs once from CTRL.INIT_START and, after a reset, once from init_auto_start
+// raised after the table was written. The DRAM model checks every entry and its wait, and traffic
+// checks that the ports open afterwards.
+class InitCustomTable : public RegisterTest {
+  void run(Harness& h) override {
+    InitTable table{};
+    auto set = [&table](int entry, uint8_t command, uint8_t pc_mask, uint8_t bank, uint16_t addr, uint16_t wait_ck) {
+      table[entry].command = command;
+      table[entry].pc_mask = pc_mask;
+      table[entry].bank = bank;
+      table[entry].addr = addr;
+      table[entry].wait_ck = wait_ck;
+    };
+    set(0, kRowNop, 0, 0, 0, 40);
+    set(1, kRowPrea, 3, 0, 0, 24);
+    set(2, kRowMrs, 3, 0, 0x1234, 12);
+    set(3, kRowMrs, 1, 1, 0x0abc, 16);
+    set(4, kRowMrs, 2, 1, 0x0abd, 12);
+    set(5, kRowNop, 0, 0, 0, 100);
+    set(6, kRowMrs, 3, 15, 0x7fff, 20);
+    set(7, kRowRefAb, 3, 0, 0, 504);
+    set(8, kRowRefAb, 3, 0, 0, 510);
+    set(9, kRowNop, 0, 0, 0, 30);
+    table[9].last = true;
+    set(10, kRowMrs, 3, 2, 0x5555, 12);
+
+    Draw draw(h.seed());
+    MixShape shape;
+    shape.count = 100;
+    for (int round = 0; round < 2; round++) {
+      if (round == 1) {
+        h.reset();
+        expect_value(h, reg::kStatus, 0);
+      }
+      h.program_init_table(table);
+      for (int entry = 0; entry < kInitEntries; entry++) {
+        const InitEntry& e = table[entry];
+        uint32_t word0 = e.command | uint32_t(e.pc_mask) << 4 | uint32_t(e.bank) << 8 | uint32_t(e.last) << 12 |
+                         uint32_t(e.addr) << 16;
+        expect_value(h, reg::kInit + 8 * uint32_t(entry), word0);
+        expect_value(h, reg::kInit + 8 * uint32_t(entry) + 4, e.wait_ck);
+      }
+      if (round == 0) {
+        init(h);
+      } else {
+        h.set_init_auto_start(true);
+        if (!h.wait_init_done()) throw TestAbort{"initialization did not complete"};
+        h.set_init_auto_start(false);
+      }
+      expect(h, h.dram().init_table_done(), "round %d: the DRAM model did not see the whole table", round);
+      expect_value(h, reg::kStatus, reg::kStatusInitStarted | reg::kStatusInitDone);
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + uint64_t(round), p, shape));
+      settle(h, 50000, "traffic after init");
+    }
+  }
+};
+SBM_REGISTER_TEST("init_custom_table", InitCustomTable);
+
 }  // namespace
 }  // namespace sbm
