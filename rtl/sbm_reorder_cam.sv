@@ -218,6 +218,66 @@ module sbm_reorder_cam
         };
   end
 
+  // BROADCASTS
+  // Hit updates, write-tag releases and bypass increments are applied to each entry and push lane
+  // before compaction, so the late broadcasts do not wait for the shift selects.
+  function automatic logic [1:0] hit_effect(input hit_update_t [HIT_UPDATES-1:0] updates,
+                                            input bank_t bank, input row_t row);
+    logic set;
+    logic clear;
+    set   = 1'b0;
+    clear = 1'b0;
+    for (int unsigned u = 0; u < HIT_UPDATES; u++) begin
+      if (updates[u].valid) begin
+        if (updates[u].all_banks) begin
+          clear = 1'b1;
+        end else if (updates[u].bank == bank) begin
+          if (updates[u].set && updates[u].row == row) set = 1'b1;
+          else clear = 1'b1;
+        end
+      end
+    end
+    return {set, clear};
+  endfunction
+
+  function automatic logic tag_released(input wr_tag_t [COL_SLOTS-1:0] tags,
+                                        input logic [QIDX_W-1:0] tag);
+    logic released;
+    released = 1'b0;
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      if (tags[k].valid && tags[k].tag == tag) released = 1'b1;
+    end
+    return released;
+  endfunction
+
+  logic [    DEPTH-1:0]               hit_upd;
+  logic [    DEPTH-1:0]               wait_upd;
+  logic [    DEPTH-1:0][BYPASS_W-1:0] bypass_upd;
+  logic [INSERT_LANES-1:0]            push_hit_upd;
+  logic [INSERT_LANES-1:0]            push_wait_upd;
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_update
+    logic [1:0] effect;
+    logic       hit_blocked;
+
+    assign effect = hit_effect(hit_update, data_q[i].bank, data_q[i].row);
+    assign hit_blocked = AUX0_BLOCKS_HIT & data_q[i].aux[0];
+    assign hit_upd[i] = ~hit_blocked & (effect[1] | (hit_q[i] & ~effect[0]));
+    assign wait_upd[i] = wait_q[i] & ~tag_released(wr_tag, data_q[i].wait_tag);
+    assign bypass_upd[i] = (bypass_inc[i] && bypass_q[i] != '1) ? bypass_q[i] + BYPASS_W'(1)
+                                                                 : bypass_q[i];
+  end
+
+  for (genvar l = 0; l < INSERT_LANES; l++) begin : g_push_update
+    logic [1:0] effect;
+    logic       hit_blocked;
+
+    assign effect = hit_effect(hit_update, push_bank[l], push_row[l]);
+    assign hit_blocked = AUX0_BLOCKS_HIT & push_aux[l][0];
+    assign push_hit_upd[l] = ~hit_blocked & (effect[1] | (push_hit[l] & ~effect[0]));
+    assign push_wait_upd[l] = push_wait[l] & ~tag_released(wr_tag, push_wait_tag[l]);
+  end
+
   // NEXT ENTRY STATE
   // Slots past the last entry read zeros, so the top slots empty themselves.
   entry_data_t [DEPTH+1:1]               data_ext;
@@ -227,16 +287,14 @@ module sbm_reorder_cam
   logic        [DEPTH+1:0]               stale_ext;
   logic        [DEPTH+1:0]               stale_set_ext;
   logic        [DEPTH+1:0][BYPASS_W-1:0] bypass_ext;
-  logic        [DEPTH+1:0]               bypass_inc_ext;
 
-  assign data_ext       = {{2{entry_data_t'('0)}}, data_q[DEPTH-1:1]};
-  assign valid_ext      = {2'b00, valid_q & ~pop_mask};
-  assign hit_ext        = {2'b00, hit_q};
-  assign wait_ext       = {2'b00, wait_q};
-  assign stale_ext      = {2'b00, stale_q};
-  assign stale_set_ext  = {2'b00, stale_set};
-  assign bypass_ext     = {{2{BYPASS_W'(0)}}, bypass_q};
-  assign bypass_inc_ext = {2'b00, bypass_inc};
+  assign data_ext      = {{2{entry_data_t'('0)}}, data_q[DEPTH-1:1]};
+  assign valid_ext     = {2'b00, valid_q & ~pop_mask};
+  assign hit_ext       = {2'b00, hit_upd};
+  assign wait_ext      = {2'b00, wait_upd};
+  assign stale_ext     = {2'b00, stale_q};
+  assign stale_set_ext = {2'b00, stale_set};
+  assign bypass_ext    = {{2{BYPASS_W'(0)}}, bypass_upd};
 
   entry_data_t [    DEPTH-1:0]               data_next;
   logic        [    DEPTH-1:0]               data_en;
@@ -256,13 +314,8 @@ module sbm_reorder_cam
     logic                        stale_mux;
     logic                        stale_set_mux;
     logic        [ BYPASS_W-1:0] bypass_mux;
-    logic                        bypass_inc_mux;
     logic        [COL_SLOTS-1:0] picked_mux;
     logic                        pushed;
-    logic                        hit_set;
-    logic                        hit_clear;
-    logic                        released;
-    logic                        hit_blocked;
 
     assign pushed = push_here0[i] | push_here1[i];
 
@@ -274,83 +327,53 @@ module sbm_reorder_cam
         | ({DATA_W{~pushed & shift2[i]}} & data_ext[i+2]);
 
     always_comb begin
-      valid_mux      = pushed;
-      hit_mux        = (push_here0[i] & push_hit[0]) | (push_here1[i] & push_hit[1]);
-      wait_mux       = (push_here0[i] & push_wait[0]) | (push_here1[i] & push_wait[1]);
-      stale_mux      = (push_here0[i] & push_stale[0]) | (push_here1[i] & push_stale[1]);
-      stale_set_mux  = 1'b0;
-      bypass_mux     = '0;
-      bypass_inc_mux = 1'b0;
-      picked_mux     = '0;
+      valid_mux     = pushed;
+      hit_mux       = (push_here0[i] & push_hit_upd[0]) | (push_here1[i] & push_hit_upd[1]);
+      wait_mux      = (push_here0[i] & push_wait_upd[0]) | (push_here1[i] & push_wait_upd[1]);
+      stale_mux     = (push_here0[i] & push_stale[0]) | (push_here1[i] & push_stale[1]);
+      stale_set_mux = 1'b0;
+      bypass_mux    = '0;
+      picked_mux    = '0;
       if (!pushed) begin
         unique case (1'b1)
           shift0[i]: begin
-            valid_mux      = valid_ext[i];
-            hit_mux        = hit_ext[i];
-            wait_mux       = wait_ext[i];
-            stale_mux      = stale_ext[i];
-            stale_set_mux  = stale_set_ext[i];
-            bypass_mux     = bypass_ext[i];
-            bypass_inc_mux = bypass_inc_ext[i];
-            picked_mux     = {picked_by[1][i], picked_by[0][i]};
+            valid_mux     = valid_ext[i];
+            hit_mux       = hit_ext[i];
+            wait_mux      = wait_ext[i];
+            stale_mux     = stale_ext[i];
+            stale_set_mux = stale_set_ext[i];
+            bypass_mux    = bypass_ext[i];
+            picked_mux    = {picked_by[1][i], picked_by[0][i]};
           end
           shift1[i]: begin
-            valid_mux      = valid_ext[i+1];
-            hit_mux        = hit_ext[i+1];
-            wait_mux       = wait_ext[i+1];
-            stale_mux      = stale_ext[i+1];
-            stale_set_mux  = stale_set_ext[i+1];
-            bypass_mux     = bypass_ext[i+1];
-            bypass_inc_mux = bypass_inc_ext[i+1];
-            picked_mux     = {picked_by[1][i+1], picked_by[0][i+1]};
+            valid_mux     = valid_ext[i+1];
+            hit_mux       = hit_ext[i+1];
+            wait_mux      = wait_ext[i+1];
+            stale_mux     = stale_ext[i+1];
+            stale_set_mux = stale_set_ext[i+1];
+            bypass_mux    = bypass_ext[i+1];
+            picked_mux    = {picked_by[1][i+1], picked_by[0][i+1]};
           end
           default: begin
-            valid_mux      = valid_ext[i+2];
-            hit_mux        = hit_ext[i+2];
-            wait_mux       = wait_ext[i+2];
-            stale_mux      = stale_ext[i+2];
-            stale_set_mux  = stale_set_ext[i+2];
-            bypass_mux     = bypass_ext[i+2];
-            bypass_inc_mux = bypass_inc_ext[i+2];
-            picked_mux     = {picked_by[1][i+2], picked_by[0][i+2]};
+            valid_mux     = valid_ext[i+2];
+            hit_mux       = hit_ext[i+2];
+            wait_mux      = wait_ext[i+2];
+            stale_mux     = stale_ext[i+2];
+            stale_set_mux = stale_set_ext[i+2];
+            bypass_mux    = bypass_ext[i+2];
+            picked_mux    = {picked_by[1][i+2], picked_by[0][i+2]};
           end
         endcase
-      end
-    end
-
-    // Hit broadcasts, applied after the push mux so that inserts agree with them
-    always_comb begin
-      hit_set   = 1'b0;
-      hit_clear = 1'b0;
-      for (int unsigned u = 0; u < HIT_UPDATES; u++) begin
-        if (hit_update[u].valid) begin
-          if (hit_update[u].all_banks) begin
-            hit_clear = 1'b1;
-          end else if (hit_update[u].bank == data_mux.bank) begin
-            if (hit_update[u].set && hit_update[u].row == data_mux.row) hit_set = 1'b1;
-            else hit_clear = 1'b1;
-          end
-        end
-      end
-    end
-
-    // Write tag release, also for a read pushed in this cycle
-    always_comb begin
-      released = 1'b0;
-      for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-        if (wr_tag[k].valid && wr_tag[k].tag == data_mux.wait_tag) released = 1'b1;
       end
     end
 
     assign data_next[i] = data_mux;
     assign data_en[i] = pushed | ~shift0[i];
     assign valid_next[i] = valid_mux;
-    assign hit_blocked = AUX0_BLOCKS_HIT & data_mux.aux[0];
-    assign hit_next[i] = valid_mux & ~hit_blocked & (hit_set | (hit_mux & ~hit_clear));
-    assign wait_next[i] = RAW_WAIT & valid_mux & wait_mux & ~released;
+    assign hit_next[i] = valid_mux & hit_mux;
+    assign wait_next[i] = RAW_WAIT & valid_mux & wait_mux;
     assign stale_next[i] = TRACK_STALE & valid_mux & (stale_mux | stale_set_mux);
-    assign bypass_next[i]    = (bypass_inc_mux && bypass_mux != '1) ? bypass_mux + BYPASS_W'(1)
-                                                                    : bypass_mux;
+    assign bypass_next[i] = bypass_mux;
     assign issued_by_next[0][i] = valid_mux & picked_mux[0];
     assign issued_by_next[1][i] = valid_mux & picked_mux[1];
     assign ready_next[i] = valid_mux & ~picked_mux[0] & ~picked_mux[1] & ~wait_next[i];

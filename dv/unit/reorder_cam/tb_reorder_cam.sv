@@ -110,6 +110,11 @@ module tb_reorder_cam;
   int unsigned  picks_done;
   int unsigned  max_fill;
 
+  // Broadcasts that meet a push or a double shift in the same cycle
+  int unsigned  push_hit_set;
+  int unsigned  push_released;
+  int unsigned  double_shift_updates;
+
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -267,6 +272,7 @@ module tb_reorder_cam;
     model_entry_t next_model[$];
     model_entry_t entry;
     int unsigned allocated[INSERT_LANES];
+    int unsigned pops;
 
     for (int l = 0; l < INSERT_LANES; l++) begin
       allocated[l] = (l == 0) ? lowest_free() : highest_free();
@@ -274,11 +280,18 @@ module tb_reorder_cam;
 
     for (int k = 0; k < COL_SLOTS; k++) issue_expect_valid[k] = 0;
 
+    pops = 0;
+    foreach (model[i]) if (model[i].picked_by >= 0) pops++;
+
     foreach (model[i]) begin
       entry = model[i];
       if (entry.picked_by >= 0) begin
         model_free[entry.ptr] = 1;
         continue;
+      end
+      if (pops == 2 && next_model.size() + 2 == i &&
+          (bypass_inc[i] || broadcast(entry).hit != entry.hit)) begin
+        double_shift_updates++;
       end
       for (int k = 0; k < COL_SLOTS; k++) begin
         if (pick[k].valid && 32'(pick[k].idx) == i) begin
@@ -308,6 +321,8 @@ module tb_reorder_cam;
       entry.picked_by          = -1;
       entry.ptr                = allocated[l];
       model_free[allocated[l]] = 0;
+      if (!entry.hit && broadcast(entry).hit) push_hit_set++;
+      if (entry.waiting && !broadcast(entry).waiting) push_released++;
       next_model.push_back(broadcast(entry));
       pushes++;
     end
@@ -355,6 +370,9 @@ module tb_reorder_cam;
     pushes     = 0;
     picks_done = 0;
     max_fill   = 0;
+    push_hit_set = 0;
+    push_released = 0;
+    double_shift_updates = 0;
     mode       = 0;
 
     rst_n      = 1'b0;
@@ -390,6 +408,10 @@ module tb_reorder_cam;
 
     $display("pushes %0d, picks %0d, highest fill %0d", pushes, picks_done, max_fill);
     check(max_fill == DEPTH, "the CAM never filled");
+    $display("hits set at push %0d, waits released at push %0d, updates under a double shift %0d",
+             push_hit_set, push_released, double_shift_updates);
+    check(push_hit_set > 100 && push_released > 100 && double_shift_updates > 100,
+          "too few broadcasts met a push or a double shift");
     $display("reorder_cam: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "reorder_cam: FAILED");
     $finish;
