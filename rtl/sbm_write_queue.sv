@@ -250,8 +250,17 @@ module sbm_write_queue
       end
     end
 
-    assign fwd_count_next[s] = fwd_count_q[s] + FWD_COUNT_W'(pins) - FWD_COUNT_W'(forwards);
-    assign slot_freed[s]     = (send || released_q[s]) && fwd_count_next[s] == '0;
+    // The zero test is split by the number of forwards, so the late read slots select among
+    // compares of registered values instead of feeding a subtractor.
+    logic [FWD_COUNT_W-1:0] pinned;
+    logic                   drained;
+
+    assign pinned = fwd_count_q[s] + FWD_COUNT_W'(pins);
+    assign drained = (forwards == 2'd0 && pinned == FWD_COUNT_W'(0))
+        || (forwards == 2'd1 && pinned == FWD_COUNT_W'(1))
+        || (forwards == 2'd2 && pinned == FWD_COUNT_W'(2));
+    assign fwd_count_next[s] = pinned - FWD_COUNT_W'(forwards);
+    assign slot_freed[s]     = (send || released_q[s]) && drained;
     assign released_next[s]  = (send || released_q[s]) && !slot_freed[s];
   end
 
@@ -284,7 +293,9 @@ module sbm_write_queue
     end
   end
 
-  // At most two slots are freed per cycle, one per write-buffer read.
+  // At most two slots are freed per cycle, one per write-buffer read. The credits are registered
+  // because a forward read's slot arrives late in the cycle, so the arbiter learns of a freed slot
+  // one cycle after the free list takes it back.
   logic [1:0] freed_one;
   logic [1:0] freed_two;
 
@@ -293,8 +304,15 @@ module sbm_write_queue
     assign freed_two[b] = |(freed_by_parity[b] & ~lowest_bit(freed_by_parity[b]));
   end
 
-  assign wq_wbuf_even_credit = {freed_two[0], freed_one[0] & ~freed_two[0]};
-  assign wq_wbuf_odd_credit  = {freed_two[1], freed_one[1] & ~freed_two[1]};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_wbuf_even_credit <= '0;
+      wq_wbuf_odd_credit  <= '0;
+    end else begin
+      wq_wbuf_even_credit <= {freed_two[0], freed_one[0] & ~freed_two[0]};
+      wq_wbuf_odd_credit  <= {freed_two[1], freed_one[1] & ~freed_two[1]};
+    end
+  end
 
   // WRITE DATA BUFFER
   // Two copies, one per column slot, of an even and an odd bank.

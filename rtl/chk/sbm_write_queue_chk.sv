@@ -128,18 +128,12 @@ module sbm_write_queue_chk
   end
 
   logic [1:0][BANK_SLOTS-1:0] slot_free_prev_q;
-  logic [1:0]                 even_credit_prev_q;
-  logic [1:0]                 odd_credit_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_free_prev_q   <= '1;
-      even_credit_prev_q <= '0;
-      odd_credit_prev_q  <= '0;
+      slot_free_prev_q <= '1;
     end else begin
-      slot_free_prev_q   <= slot_free_q;
-      even_credit_prev_q <= wq_wbuf_even_credit;
-      odd_credit_prev_q  <= wq_wbuf_odd_credit;
+      slot_free_prev_q <= slot_free_q;
     end
   end
 
@@ -152,9 +146,10 @@ module sbm_write_queue_chk
     end
   end
 
+  // A credit leaves in the cycle its slot is back on the free list.
   a_slot_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(even_credit_prev_q) == freed_even && 32'(odd_credit_prev_q) == freed_odd)
+      32'(wq_wbuf_even_credit) == freed_even && 32'(wq_wbuf_odd_credit) == freed_odd)
   else $error("write queue: slot credits disagree with the free lists");
 
   // WAW ORDER

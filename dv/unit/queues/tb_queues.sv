@@ -831,6 +831,8 @@ module tb_queues;
     step();
     step();
     check(reads[reader].value == pattern(7), "forward read lost its data to a reused slot");
+    // the slot credit is registered, so it follows the freed slot by one cycle
+    step();
     check(even_free == 1, "slot not returned after the forward read");
     drain("slot reuse");
   endtask
