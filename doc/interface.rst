@@ -503,7 +503,8 @@ write order, with:
 - P(r) contains no write w with W(w) >= R(r). A read never sees a write whose data arrived after the
   read's data was returned.
 - For two reads r1 and r2 of the block with the same port and the same ID, where r1 is earlier in
-  AR order (an earlier burst, or an earlier beat of the same FIXED burst), P(r1) is contained in
+  AR order (an earlier burst, or an earlier beat of the same burst that falls in the same block, as
+  in a FIXED burst or narrow beats), P(r1) is contained in
   P(r2). The second read never returns an older state of the block than the first.
 
 These rules are complete. The reference model must accept every outcome they allow and nothing else.
@@ -698,10 +699,14 @@ Refresh is scheduled per pseudo-channel. REFRESH.ALL_BANK selects the mode.
 
 - Per-bank mode (default). The pseudo-channel owes one REFPB every I = tREFI/16 CK. REFPBs come
   in rounds of 16, in which every bank is refreshed exactly once, in any order. The controller steers
-  to banks with no queued hits.
+  to banks with no queued hits. A new round starts at every T0 (below), and refreshes issued before
+  it do not count toward it.
 - All-bank mode. The pseudo-channel owes one REFAB every tREFI CK. Both pseudo-channels refresh in
   the same cycle (PC0 at phase 0 and PC1 at phase 2), so one pseudo-channel does not stall ports that
   the other could serve.
+
+After initialization the controller issues only REFPB in per-bank mode and only REFAB in all-bank
+mode. Refresh commands of the init table do not count toward the schedule.
 
 The refresh debt of a pseudo-channel is the number of intervals elapsed since the schedule started
 minus the number of refreshes issued since then. The schedule starts with zero debt at T0, which is:
@@ -771,7 +776,8 @@ Power-down
 With POWER.PD_ENABLE set, the channel enters power-down after POWER.PD_IDLE consecutive idle
 cycles. A cycle is idle when both pseudo-channels have empty queues and nothing in flight and no port
 holds a valid AXI request or a burst in progress. Refresh commands do not count as activity, but
-entry waits until a refresh in progress has finished. Entry holds the schedulers, closes every open page
+entry waits until a refresh in progress has finished. Once the idle count is reached, refresh is no
+longer pulled in. Entry holds the schedulers, closes every open page
 (PREA or PRE), waits until every bank is idle, then places PDE with ``dfi_cke`` low. STATUS.PD_ACTIVE
 is set from the PDE cycle to the PDX cycle.
 
