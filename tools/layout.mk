@@ -1,8 +1,9 @@
-# Units timed alone and laid out one by one, all from syn/sbm_unit.sdc and syn/config.mk
-UNIT ?= sbm_bank_timing
-PNR_UNITS ?= sbm_bank_timing sbm_refresh sbm_page_policy sbm_read_queue sbm_write_queue \
-             sbm_scheduler sbm_axi_port sbm_read_return sbm_regs sbm_init_power sbm_dfi_mux
+# Layout of the units in PNR_UNITS, all from syn/sbm_unit.sdc and syn/config.mk
+include syn/units.mk
 
-SYNTH_UNIT_CMD = $(GATESYN) tools/synth.tcl $(UNIT) $(RTL_F) syn/sbm_unit.sdc $(BUILD)/synth/$(UNIT)
-PNR_CMD = status=0; for unit in $(PNR_UNITS); do \
-  sh tools/pnr.sh $$unit $(BUILD)/pnr/$$unit || status=1; done; exit $$status
+PNR_CORES ?= 4
+
+PNR_CMD = status=0; \
+  $(foreach unit,$(PNR_UNITS),PNR_CORES=$(PNR_CORES) PNR_PAYLOAD="$(PNR_PAYLOAD_$(unit))" sh tools/pnr.sh $(or $(PNR_MODULE_$(unit)),$(unit)) \
+    $(BUILD)/pnr/$(unit) $(PNR_PARAMS_$(unit)) || status=1;) \
+  sh tools/pnr_summary.sh $(BUILD)/pnr $(PNR_UNITS); exit $$status

@@ -1,59 +1,71 @@
 #!/bin/sh
 # Synthesis, layout and equivalence of one unit.
-# Usage: tools/pnr.sh UNIT OUT_DIR
-set -eu
+# Usage: tools/pnr.sh MODULE OUT_DIR [PARAMETER=VALUE ...]
+set -u
 
 unit=$1
 out=$(realpath -m "$2")
+shift 2
 root=$(pwd)
+cores=${PNR_CORES:-2}
 layout_exe=$(command -v laypnr)
 flow_args="DESIGN_CONFIG=$root/syn/config.mk WORK_HOME=$out DESIGN_NAME=$unit \
-  SYNTH_NETLIST_FILES=$out/synth/$unit.v OPENROAD_EXE=$layout_exe NUM_CORES=${PNR_CORES:-2} \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1"
+  SYNTH_NETLIST_FILES=$out/synth/$unit.v OPENROAD_EXE=$layout_exe NUM_CORES=$cores \
+  PNR_ALIGN_VIRTUAL_CLOCKS=1 POST_CTS_TCL=$root/tools/cts_hook.tcl PNR_SYN_DIR=$root/syn"
 results=$out/results/asap7/$unit/base
+status=0
 
 # SYNTHESIS
 rm -rf "$out"
 mkdir -p "$out/synth"
-SYNTH_THREADS=${PNR_CORES:-2} gatesyn tools/synth.tcl "$unit" rtl/sbm_top.f syn/sbm_unit.sdc "$out/synth" \
-  > "$out/synth.log" 2>&1
+SYNTH_THREADS=$cores gatesyn tools/synth.tcl "$unit" rtl/sbm_top.f syn/sbm_unit.sdc "$out/synth" "$@" \
+  > "$out/synth.log" 2>&1 || status=1
+cells=$(awk '$1 == "cells" {print $2}' "$out/synth/results.txt" 2>/dev/null)
 
 # LAYOUT
 # The netlist is put in place of the flow's own synthesis, and make is told that this copy is
 # made, or it would run every stage again on each call.
-mkdir -p "$results"
-cp -p "$out/synth/$unit.v" "$results/1_2_yosys.v"
-cp -p syn/sbm_unit.sdc "$results/1_2_yosys.sdc"
-make -f "$FLOW_HOME/Makefile" $flow_args -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
-  finish > "$out/flow.log" 2>&1
+if [ $status -eq 0 ]; then
+  mkdir -p "$results"
+  cp -p "$out/synth/$unit.v" "$results/1_2_yosys.v"
+  cp -p syn/sbm_unit.sdc "$results/1_2_yosys.sdc"
+  make -f "$FLOW_HOME/Makefile" $flow_args -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
+    finish > "$out/flow.log" 2>&1 || status=1
+fi
 
 # CHECKS
-status=0
-for corner in WC BC; do
-  make -f "$FLOW_HOME/Makefile" $flow_args CORNERS=$corner RUN_SCRIPT="$root/tools/pnr_check.tcl" \
-    PNR_CRITERIA="$root/syn/pnr_check.tcl" run > "$out/check_$corner.log" 2>&1 || status=1
-  grep '^check' "$out/check_$corner.log" | sed "s/^/$unit /"
-done
+if [ $status -eq 0 ]; then
+  for corner in WC BC; do
+    make -f "$FLOW_HOME/Makefile" $flow_args CORNERS=$corner RUN_SCRIPT="$root/tools/pnr_check.tcl" \
+      PNR_CRITERIA="$root/syn/pnr_check.tcl" run > "$out/check_$corner.log" 2>&1 || status=1
+    grep '^check' "$out/check_$corner.log" | sed "s/^/$unit /"
+  done
+fi
 
 # EQUIVALENCE
 # The checker refuses inputs in its working folder, so they go one folder below it.
-eq=$out/eq
-rm -rf "$eq"
-mkdir -p "$eq/in"
-gatesyn ref --top "$unit" --ignore-assertions -D SBM_SYNTH_MACROS=1 --findings "$eq/in/findings.txt" \
-  -o "$eq/in/ref.v" $(grep -v '^\s*$' rtl/sbm_top.f) > "$eq/ref.log" 2>&1
-cp "$results/6_final.v" "$eq/in/net.v"
-cp -r "$out/synth/stages" "$eq/in/stages"
-libs=
-for lib in $(make -s -f "$FLOW_HOME/Makefile" $flow_args print-WC_NLDM_LIB_FILES | sed 's/^[^:]*: *//'); do
-  name=$(basename "$lib" .gz)
-  case $lib in
-    *.gz) gzip -dc "$lib" > "$eq/in/$name" ;;
-    *) cp "$lib" "$eq/in/$name" ;;
-  esac
-  libs="$libs${libs:+, }'in/$name'"
-done
-cat > "$eq/job.yaml" <<JOB
+verdict="not run"
+if [ -f "$results/6_final.v" ]; then
+  eq=$out/eq
+  mkdir -p "$eq/in"
+  parameters=
+  for parameter in "$@"; do
+    parameters="$parameters -G $parameter"
+  done
+  gatesyn ref --top "$unit" --ignore-assertions -D SBM_SYNTH_MACROS=1 $parameters \
+    --findings "$eq/in/findings.txt" -o "$eq/in/ref.v" $(grep -v '^\s*$' rtl/sbm_top.f) > "$eq/ref.log" 2>&1
+  cp "$results/6_final.v" "$eq/in/net.v"
+  cp -r "$out/synth/stages" "$eq/in/stages"
+  libs=
+  for lib in $(make -s -f "$FLOW_HOME/Makefile" $flow_args print-WC_NLDM_LIB_FILES | sed 's/^[^:]*: *//'); do
+    name=$(basename "$lib" .gz)
+    case $lib in
+      *.gz) gzip -dc "$lib" > "$eq/in/$name" ;;
+      *) cp "$lib" "$eq/in/$name" ;;
+    esac
+    libs="$libs${libs:+, }'in/$name'"
+  done
+  cat > "$eq/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -65,9 +77,41 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-threads: ${PNR_CORES:-2}
+threads: $cores
 budget_wall_s: 1800
 JOB
-(cd "$eq" && eqcheck --config job.yaml > eqcheck.log 2>&1) || status=1
-grep 'Verdict' "$eq/eqcheck.log" | sed "s/^.*Verdict/$unit equivalence/"
+  (cd "$eq" && eqcheck --config job.yaml > eqcheck.log 2>&1) || status=1
+  verdict=$(sed -n 's/^.*Verdict: \([A-Z_]*\).*$/\1/p' "$eq/eqcheck.log" | tail -1)
+  echo "$unit equivalence ${verdict:-no verdict}"
+else
+  status=1
+fi
+
+# RESET FROM X
+# Outputs in PNR_PAYLOAD are qualified by a valid output of the unit and are not checked.
+reset=none
+if [ -f "$results/6_final.v" ]; then
+  if python3 tools/reset_from_x.py "$unit" "$results/6_final.v" "$out/reset_x" \
+      --payload ${PNR_PAYLOAD:-}; then
+    reset=known
+  else
+    reset=unknown
+    status=1
+  fi
+fi
+
+# SUMMARY
+# One line per unit: cells, setup and hold slack at each corner (ps), unrouted nets, router
+# violations, equivalence, control outputs after reset from X, result.
+value() {
+  sed -n "s/^check $1 $2 slack //p" "$out/check_$1.log" 2>/dev/null | head -1
+}
+count() {
+  sed -n "s/^check $1 //p" "$out/check_WC.log" 2>/dev/null | head -1
+}
+result=passed
+[ $status -eq 0 ] || result=FAILED
+echo "$(basename "$out") ${cells:--} $(value WC max) $(value WC min) $(value BC max) $(value BC min)" \
+  "$(count 'unrouted nets') $(count 'router violations') ${verdict:-none} $reset $result" \
+  | awk '{for (i = 1; i <= NF; i++) if ($i == "") $i = "-"; print}' > "$out/summary.txt"
 exit $status

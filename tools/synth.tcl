@@ -1,6 +1,7 @@
 # Synthesis at the ASAP7 slow corner with the register-file macros.
-# Arguments: top module, RTL file list, SDC, output folder.
+# Arguments: top module, RTL file list, SDC, output folder, then NAME=VALUE parameters of the top.
 lassign $argv top file_list sdc out_dir
+set parameters [lrange $argv 4 end]
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
@@ -29,7 +30,11 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-read_rtl -top $top -define SBM_SYNTH_MACROS=1 -ignore_assertions $sources
+set options {}
+foreach parameter $parameters {
+  lappend options -parameter $parameter
+}
+read_rtl -top $top -define SBM_SYNTH_MACROS=1 -ignore_assertions {*}$options $sources
 set_reset_inputs rst_n
 read_sdc $sdc
 

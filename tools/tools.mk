@@ -9,3 +9,5 @@ ELAB_MACRO_CMD = $(GATESYN) lint --top $(TOP) $(ELAB_RULES) -D SBM_SYNTH_MACROS 
 
 # Synthesis at the slow corner with the register-file macros
 SYNTH_CMD = $(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) syn/$(TOP).sdc $(BUILD)/synth
+
+include tools/layout.mk

@@ -1,0 +1,29 @@
+#!/bin/sh
+# Runs the unit testbenches that carry the bound checkers of the formal properties in Poppy.
+# Usage: tools/sim_assertions.sh OUT_DIR [BENCH...]
+set -u
+
+out=${1:-build/sim_assertions}
+shift 2>/dev/null
+benches=${*:-reorder_cam pc}
+mkdir -p "$out"
+status=0
+
+# The CAM properties sit in sbm_reorder_cam_chk and the bypass bound in sbm_bypass_bound_chk,
+# which the files.f of these benches list.
+for bench in $benches; do
+  for seed in $(grep -v '^\s*#' "dv/unit/$bench/seeds.txt"); do
+    log=$out/${bench}_$seed.log
+    poppy sim -f "dv/unit/$bench/files.f" --top "tb_$bench" --seed "$seed" "+seed=$seed" --threads 1 > "$log" 2>&1
+    code=$?
+    summary=$(grep -E "^$bench: [0-9]+ checks, [0-9]+ errors" "$log" | tail -1)
+    if [ $code -eq 0 ] && echo "$summary" | grep -q ' 0 errors'; then
+      echo "$bench seed $seed passed: $summary"
+    else
+      echo "$bench seed $seed FAILED (exit $code): ${summary:-no summary}"
+      grep -m 3 -iE 'error|assert' "$log" | sed 's/^/  /'
+      status=1
+    fi
+  done
+done
+exit $status
