@@ -30,7 +30,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# PINS
+# Pins take every track of two layers in each direction, because the narrow units with wide
+# buses (the DFI mux, the write arbiter) have more pins than one layer of a die sized by its
+# cells can hold.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # TIMING REPAIR
 # Hold is repaired to 20 ps, because the estimate before detailed routing missed the routed hold
 # slack by about 1 ps at the fast corner.
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(SYN_DIR)cts_hold.tcl

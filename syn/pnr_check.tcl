@@ -8,6 +8,7 @@ foreach corner $::env(CORNERS) {
     puts [format "check %s %s slack %.2f" $corner $side $slack]
     if {$slack < 0} {
       lappend failures "$corner $side slack $slack"
+      report_checks -path_delay $side -corner $corner -group_path_count 3 -fields {slew cap fanout}
     }
   }
 }

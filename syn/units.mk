@@ -1,0 +1,29 @@
+# LAYOUT UNITS
+# Every unit under 40,000 cells after synthesis. The write queue, return buffer, engine and top
+# level are larger and have no size parameter, so they are timed only by the top-level synthesis.
+PNR_UNITS ?= sbm_addr_map sbm_refresh sbm_init_power sbm_dfi_mux sbm_bank_timing sbm_regs \
+             port_arb_read port_arb_write sbm_axi_port write_cam sbm_scheduler \
+             sbm_read_queue sbm_page_policy
+
+# The port arbiters take the payload widths of the top level, which are $bits(rd_access_t) and
+# $bits(wr_access_t) of the package.
+PNR_MODULE_port_arb_read := sbm_port_arb
+PNR_PARAMS_port_arb_read := PAYLOAD_W=36 IS_WRITE=0
+PNR_MODULE_port_arb_write := sbm_port_arb
+PNR_PARAMS_port_arb_write := PAYLOAD_W=318 IS_WRITE=1
+
+# The CAM of the write queue, whose queue is too large to lay out. The read queue is laid out
+# whole with its own CAM.
+PNR_MODULE_write_cam := sbm_reorder_cam
+PNR_PARAMS_write_cam := TRACK_STALE=1
+
+# Outputs that are qualified by a valid output and have no reset, left out of the check that
+# control outputs are known after reset
+PNR_PAYLOAD_sbm_addr_map := map_dram_addr map_decerr
+PNR_PAYLOAD_sbm_axi_port := axi_rid axi_rdata axi_rresp axi_rlast port_rd_access port_wr_access
+PNR_PAYLOAD_port_arb_read := arb_lane_payload
+PNR_PAYLOAD_port_arb_write := arb_lane_payload
+PNR_PAYLOAD_sbm_dfi_mux := dfi_wrdata dfi_wrdata_mask mux_rddata
+PNR_PAYLOAD_sbm_regs := apb_prdata
+PNR_PAYLOAD_write_cam := cam_view cam_ptr cam_aux
+PNR_PAYLOAD_sbm_read_queue := rq_view rq_issue
