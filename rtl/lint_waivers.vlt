@@ -15,3 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "*'cfg'*"
 
 // Checkers take the unit's structs whole and look at the fields their properties need.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
+
+// Issue-pipeline strobes that only the bound scheduler checker observes.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fire_write'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fwd_s1'*"

@@ -57,7 +57,6 @@ module sbm_scheduler
     output logic          [             2:0]                 sched_busy_phases
 );
 
-  localparam int unsigned CELLS = NUM_BG * NUM_PORTS;
   localparam int unsigned WDATA_DELAY_MAX = 16;  // write-data read delay in cycles, WL up to 60 CK
   localparam int unsigned COUNT_W = QCOUNT_W + 1;
 
@@ -82,10 +81,6 @@ module sbm_scheduler
   assign fwd_ok1 = fwd_credit_q != '0;
   assign fwd_ok2 = fwd_credit_q > CREDIT_W'(1);
 
-  // Two columns of one cycle are two CK apart, which the per-slot readiness does not see.
-  logic two_columns_ok;
-  assign two_columns_ok = cfg.timing.ccd_s <= T_W'(2);
-
   // BANK STATE
   bank_mask_t open_bank;
   bank_mask_t pre_ok_bank;
@@ -96,6 +91,16 @@ module sbm_scheduler
     assign pre_ok_bank[b] = timing_bank_ready[b].open && timing_bank_ready[b].pre_ok;
   end
   assign any_open = |open_bank;
+
+  // Log-depth prefix OR, so that no priority chain ripples across a queue
+  function automatic logic [QUEUE_DEPTH-1:0] lowest_one(input logic [QUEUE_DEPTH-1:0] bits);
+    logic [QUEUE_DEPTH-1:0] below;
+    below = bits;
+    for (int unsigned step = 1; step < QUEUE_DEPTH; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~(below << 1);
+  endfunction
 
   function automatic bank_t first_bank(input bank_mask_t mask);
     first_bank = '0;
@@ -159,50 +164,22 @@ module sbm_scheduler
     end
   end
 
-  // WRITE-DATA PORT RESERVATIONS
-  logic [  COL_SLOTS-1:0]                wbuf_busy;
-
-  // COLUMN ELIGIBILITY
-  logic [QUEUE_DEPTH-1:0]                rd_elig;
-  logic [QUEUE_DEPTH-1:0]                wr_elig;
-  logic [QUEUE_DEPTH-1:0][COL_SLOTS-1:0] rd_slot_ok;
-  logic [QUEUE_DEPTH-1:0][COL_SLOTS-1:0] wr_slot_ok;
-  logic [QUEUE_DEPTH-1:0]                rd_ready;
-  logic                                  rd_ready_any;
-  logic                                  rd_elig_any;
-
-  always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      rd_ready[i] = rq_view[i].valid && rq_view[i].ready;
-      if (rq_view[i].fwd) begin
-        rd_slot_ok[i] = ~wbuf_busy;
-        rd_elig[i]    = rd_ready[i] && fwd_ok1;
-      end else begin
-        rd_slot_ok[i] = timing_bank_ready[rq_view[i].bank].rd_ok & {COL_SLOTS{rq_view[i].hit}};
-        rd_elig[i]    = rd_ready[i] && rq_view[i].hit && !col_bank_block[rq_view[i].bank];
-      end
-      rd_elig[i] = rd_elig[i] && tag_ok1 && !col_block_all && (|rd_slot_ok[i]);
-
-      wr_slot_ok[i] = timing_bank_ready[wq_view[i].bank].wr_ok & {COL_SLOTS{wq_view[i].hit}};
-      wr_elig[i] = wq_view[i].valid && wq_view[i].ready && wq_view[i].hit &&
-          !col_bank_block[wq_view[i].bank] && !col_block_all && (|wr_slot_ok[i]);
-    end
-  end
-
-  assign rd_ready_any = |rd_ready;
-  assign rd_elig_any  = |rd_elig;
-
   // BATCH STATE
+  // A read counts as eligible for batching when it is queued, unissued and not waiting on a
+  // write. Timing, hits and credits do not matter here, so a read held back only by tWTR or an
+  // ACT still keeps the read direction.
   logic                          dir_write_q;
   batch_kind_e                   kind_q;
   logic        [   QCOUNT_W-1:0] rd_batch_q;  // reads since the read batch began, saturating
   logic        [   QCOUNT_W-1:0] wr_batch_q;  // writes in this write batch, saturating
-  logic                          protect_q;  // the read batch follows a write batch
   logic        [   QCOUNT_W-1:0] pending_wr_q;  // unissued writes in the queue
   logic        [QUEUE_DEPTH-1:0] awaited_q;  // write tags that reads wait on
   logic                          raw_any;
+  logic                          rd_queued;
+  logic                          rd_ready_any;
 
   assign raw_any         = |awaited_q;
+  assign rd_queued       = rq_count != '0;
   assign sched_dir_write = dir_write_q;
 
   // BATCH END, AFTER K COLUMNS OF THIS CYCLE
@@ -217,20 +194,21 @@ module sbm_scheduler
       count_t reads;
       count_t writes;
       count_t pending;
-      logic   protect;
+      logic   read_guard;
       logic   watermark;
+      logic   idle;
       reads = count_t'(rd_batch_q) + count_t'(k);
       writes = count_t'(wr_batch_q) + count_t'(k);
       pending = count_t'(pending_wr_q);
-      protect = protect_q && rd_ready_any && reads < count_t'(cfg.min_read_batch);
-      watermark = pending >= count_t'(cfg.wq_high) &&
-          (reads >= count_t'(cfg.min_read_batch) || !rd_elig_any);
+      read_guard = reads >= count_t'(cfg.min_read_batch) || !rd_ready_any;
+      watermark = pending >= count_t'(cfg.wq_high);
+      idle = !rd_ready_any && pending != '0;
       if (!dir_write_q) begin
-        batch_end[k] = !protect && (watermark || raw_any || (!rd_elig_any && pending != '0));
+        batch_end[k] = read_guard && (watermark || raw_any || idle);
         next_kind[k] = watermark ? BATCH_WATERMARK : raw_any ? BATCH_RAW : BATCH_IDLE;
       end else begin
         batch_end[k] = pending <= count_t'(k) ||
-            (rd_ready_any && writes >= count_t'(cfg.max_write_batch));
+            (rd_queued && writes >= count_t'(cfg.max_write_batch));
         case (kind_q)
           BATCH_WATERMARK: begin
             if (pending <= count_t'(cfg.wq_low) + count_t'(k)) batch_end[k] = 1'b1;
@@ -239,7 +217,7 @@ module sbm_scheduler
             if (!raw_any) batch_end[k] = 1'b1;
           end
           default: begin
-            if (rd_elig_any) batch_end[k] = 1'b1;
+            if (rd_ready_any) batch_end[k] = 1'b1;
           end
         endcase
         next_kind[k] = kind_q;
@@ -252,179 +230,41 @@ module sbm_scheduler
 
   assign last_write = (kind_q == BATCH_WATERMARK &&
                        count_t'(pending_wr_q) == count_t'(cfg.wq_low) + count_t'(1)) ||
-      (rd_ready_any && count_t'(wr_batch_q) + count_t'(1) == count_t'(cfg.max_write_batch));
+      (rd_queued && count_t'(wr_batch_q) + count_t'(1) == count_t'(cfg.max_write_batch));
 
-  // COLUMN SEARCH
-  // Sixteen searches, one per bank group and port, find the oldest eligible entry of each.
-  // The first pick is the oldest candidate, the second the oldest one in another bank group
-  // (and another port for reads), both by position compares between the candidates.
-  logic    [QUEUE_DEPTH-1:0]                cur_elig;
-  logic    [QUEUE_DEPTH-1:0][COL_SLOTS-1:0] cur_slot_ok;
-  q_view_t [QUEUE_DEPTH-1:0]                cur_view;
+  // COLUMN PICKS
+  logic [COL_SLOTS-1:0]             wbuf_busy;
+  logic [COL_SLOTS-1:0]             slot_valid;
+  logic [COL_SLOTS-1:0][QIDX_W-1:0] slot_idx;
+  logic [COL_SLOTS-1:0]             slot_fwd;
+  bank_t [COL_SLOTS-1:0]            slot_bank;
+  col_t [COL_SLOTS-1:0]             slot_col;
+  logic [1:0]                       pick_count;
 
-  assign cur_elig    = dir_write_q ? wr_elig : rd_elig;
-  assign cur_slot_ok = dir_write_q ? wr_slot_ok : rd_slot_ok;
-  assign cur_view    = dir_write_q ? wq_view : rq_view;
-
-  logic  [CELLS-1:0]                cell_valid;
-  logic  [CELLS-1:0][   QIDX_W-1:0] cell_idx;
-  logic  [CELLS-1:0][COL_SLOTS-1:0] cell_slot_ok;
-  logic  [CELLS-1:0]                cell_fwd;
-  bank_t [CELLS-1:0]                cell_bank;
-  col_t  [CELLS-1:0]                cell_col;
-
-  for (genvar c = 0; c < CELLS; c++) begin : g_cell
-    localparam int unsigned Group = c / NUM_PORTS;
-    localparam int unsigned Port = c % NUM_PORTS;
-
-    logic [QUEUE_DEPTH-1:0] member;
-    logic [QUEUE_DEPTH-1:0] first;
-
-    always_comb begin
-      logic seen;
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        member[i] = cur_elig[i] && cur_view[i].bank[BANK_W-1:BA_W] == BG_W'(Group) &&
-            cur_view[i].port == PORT_W'(Port);
-      end
-      seen = 1'b0;
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        first[i] = member[i] && !seen;
-        seen     = seen || member[i];
-      end
-
-      cell_idx[c]     = '0;
-      cell_slot_ok[c] = '0;
-      cell_fwd[c]     = 1'b0;
-      cell_bank[c]    = '0;
-      cell_col[c]     = '0;
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        if (first[i]) begin
-          cell_idx[c]     = cell_idx[c] | QIDX_W'(i);
-          cell_slot_ok[c] = cell_slot_ok[c] | cur_slot_ok[i];
-          cell_fwd[c]     = cell_fwd[c] | (!dir_write_q && cur_view[i].fwd);
-          cell_bank[c]    = cell_bank[c] | cur_view[i].bank;
-          cell_col[c]     = cell_col[c] | cur_view[i].col;
-        end
-      end
-      // A blocked candidate drops out of this cycle instead of passing the search to the next one.
-      cell_valid[c] = seen && !(|(first & policy_blocked));
-    end
-  end
-
-  logic [CELLS-1:0][CELLS-1:0] older;
-  logic [CELLS-1:0]            first_pick;
-  logic [CELLS-1:0]            compat;
-  logic [CELLS-1:0]            second_pick;
-
-  always_comb begin
-    logic [NUM_BG-1:0]    first_group;
-    logic [NUM_PORTS-1:0] first_port;
-
-    for (int c = 0; c < CELLS; c++) begin
-      for (int d = 0; d < CELLS; d++) begin
-        older[c][d] = cell_idx[c] < cell_idx[d];
-      end
-    end
-
-    first_group = '0;
-    first_port  = '0;
-    for (int c = 0; c < CELLS; c++) begin
-      first_pick[c] = cell_valid[c];
-      for (int d = 0; d < CELLS; d++) begin
-        if (d != c && cell_valid[d] && !older[c][d]) first_pick[c] = 1'b0;
-      end
-      if (first_pick[c]) begin
-        first_group[c/NUM_PORTS] = 1'b1;
-        first_port[c%NUM_PORTS]  = 1'b1;
-      end
-    end
-
-    for (int c = 0; c < CELLS; c++) begin
-      compat[c] = cell_valid[c] && !first_group[c/NUM_PORTS] &&
-          (dir_write_q || !first_port[c%NUM_PORTS]);
-    end
-    for (int c = 0; c < CELLS; c++) begin
-      second_pick[c] = compat[c];
-      for (int d = 0; d < CELLS; d++) begin
-        if (d != c && compat[d] && !older[c][d]) second_pick[c] = 1'b0;
-      end
-    end
-  end
-
-  // PICK FIELDS
-  typedef struct packed {
-    logic                 valid;
-    logic [QIDX_W-1:0]    idx;
-    logic [COL_SLOTS-1:0] slot_ok;
-    logic                 fwd;
-    bank_t                bank;
-    col_t                 col;
-  } pick_t;
-
-  pick_t pick_a;
-  pick_t pick_b;
-
-  always_comb begin
-    pick_a = '0;
-    pick_b = '0;
-    for (int c = 0; c < CELLS; c++) begin
-      if (first_pick[c]) begin
-        pick_a.valid   = 1'b1;
-        pick_a.idx     = pick_a.idx | cell_idx[c];
-        pick_a.slot_ok = pick_a.slot_ok | cell_slot_ok[c];
-        pick_a.fwd     = pick_a.fwd | cell_fwd[c];
-        pick_a.bank    = pick_a.bank | cell_bank[c];
-        pick_a.col     = pick_a.col | cell_col[c];
-      end
-      if (second_pick[c]) begin
-        pick_b.valid   = 1'b1;
-        pick_b.idx     = pick_b.idx | cell_idx[c];
-        pick_b.slot_ok = pick_b.slot_ok | cell_slot_ok[c];
-        pick_b.fwd     = pick_b.fwd | cell_fwd[c];
-        pick_b.bank    = pick_b.bank | cell_bank[c];
-        pick_b.col     = pick_b.col | cell_col[c];
-      end
-    end
-  end
-
-  // SLOT ASSIGNMENT
-  // The older pick takes slot 0 when both fit that way round, else the picks swap slots. A
-  // second pick that fits no free slot, or lacks credit, waits for a later cycle.
-  logic        second_allowed;
-  logic        a_valid;
-  logic        b_valid;
-  logic        a_slot;
-  pick_t       slot_pick      [COL_SLOTS];
-  logic  [1:0] pick_count;
-
-  always_comb begin
-    second_allowed = pick_b.valid;
-    if (!dir_write_q) begin
-      if (!tag_ok2) second_allowed = 1'b0;
-      if (pick_a.fwd && pick_b.fwd && !fwd_ok2) second_allowed = 1'b0;
-    end
-    if (!pick_a.fwd && !pick_b.fwd && !two_columns_ok) second_allowed = 1'b0;
-    if (dir_write_q && last_write) second_allowed = 1'b0;
-
-    a_valid = pick_a.valid && !batch_end[0];
-    b_valid = a_valid && second_allowed;
-    a_slot  = !pick_a.slot_ok[0];
-    if (b_valid) begin
-      if (pick_a.slot_ok[0] && pick_b.slot_ok[1]) begin
-        a_slot = 1'b0;
-      end else if (pick_a.slot_ok[1] && pick_b.slot_ok[0]) begin
-        a_slot = 1'b1;
-      end else begin
-        b_valid = 1'b0;
-      end
-    end
-
-    slot_pick[0] = '0;
-    slot_pick[1] = '0;
-    if (a_valid) slot_pick[a_slot] = pick_a;
-    if (b_valid) slot_pick[!a_slot] = pick_b;
-    pick_count = {1'b0, a_valid} + {1'b0, b_valid};
-  end
+  sbm_sched_col_pick u_col_pick (
+      .dir_write        (dir_write_q),
+      .ccd_s            (cfg.timing.ccd_s),
+      .rq_view          (rq_view),
+      .wq_view          (wq_view),
+      .timing_bank_ready(timing_bank_ready),
+      .policy_blocked   (policy_blocked),
+      .col_bank_block   (col_bank_block),
+      .col_block_all    (col_block_all),
+      .wbuf_busy        (wbuf_busy),
+      .tag_ok1          (tag_ok1),
+      .tag_ok2          (tag_ok2),
+      .fwd_ok1          (fwd_ok1),
+      .fwd_ok2          (fwd_ok2),
+      .end_now          (batch_end[0]),
+      .last_write       (last_write),
+      .slot_valid       (slot_valid),
+      .slot_idx         (slot_idx),
+      .slot_fwd         (slot_fwd),
+      .slot_bank        (slot_bank),
+      .slot_col         (slot_col),
+      .pick_count       (pick_count),
+      .rd_ready_any     (rd_ready_any)
+  );
 
   logic switch_now;
 
@@ -441,26 +281,26 @@ module sbm_scheduler
   logic [COL_SLOTS-1:0] pick_dram;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_slot
-    assign pick_read[s] = slot_pick[s].valid && !dir_write_q;
-    assign pick_write[s] = slot_pick[s].valid && dir_write_q;
-    assign pick_fwd[s] = pick_read[s] && slot_pick[s].fwd;
-    assign pick_dram[s] = slot_pick[s].valid && !slot_pick[s].fwd;
+    assign pick_read[s] = slot_valid[s] && !dir_write_q;
+    assign pick_write[s] = slot_valid[s] && dir_write_q;
+    assign pick_fwd[s] = pick_read[s] && slot_fwd[s];
+    assign pick_dram[s] = slot_valid[s] && !slot_fwd[s];
 
-    assign sched_rq_pick[s] = '{valid: pick_read[s], idx: slot_pick[s].idx};
-    assign sched_wq_pick[s] = '{valid: pick_write[s], idx: slot_pick[s].idx};
+    assign sched_rq_pick[s] = '{valid: pick_read[s], idx: slot_idx[s]};
+    assign sched_wq_pick[s] = '{valid: pick_write[s], idx: slot_idx[s]};
 
     assign sched_col_pick[s] = '{
             valid: pick_dram[s],
             write: dir_write_q,
-            idx: slot_pick[s].idx,
-            bank: slot_pick[s].bank
+            idx: slot_idx[s],
+            bank: slot_bank[s]
         };
 
     always_comb begin
       sched_col_cmd[s] = '{
           cmd: COL_NOP,
-          bank: slot_pick[s].bank,
-          col: slot_pick[s].col,
+          bank: slot_bank[s],
+          col: slot_col[s],
           ap: 1'b0
       };
       if (pick_dram[s]) begin
@@ -471,6 +311,10 @@ module sbm_scheduler
   end
 
   // ROW PICK
+  q_view_t    [QUEUE_DEPTH-1:0] cur_view;
+
+  assign cur_view = dir_write_q ? wq_view : rq_view;
+
   logic       [QUEUE_DEPTH-1:0] act_elig;
   logic       [QUEUE_DEPTH-1:0] act_first;
   row_cmd_t                     act_cmd;
@@ -478,7 +322,6 @@ module sbm_scheduler
   bank_mask_t                   pre_cand;
 
   always_comb begin
-    logic seen;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       bank_t b;
       b = cur_view[i].bank;
@@ -486,12 +329,8 @@ module sbm_scheduler
           !(cur_view[i].fwd && !dir_write_q) && timing_bank_ready[b].act_ok &&
           !refresh_urgent[b] && !sched_ref_close[b];
     end
-    seen = 1'b0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      act_first[i] = act_elig[i] && !seen;
-      seen         = seen || act_elig[i];
-    end
-    act_valid = seen && !pwr_pc_ctrl.hold && !pwr_pc_ctrl.close_all && !ref_all_pending;
+    act_first = lowest_one(act_elig);
+    act_valid = (|act_elig) && !pwr_pc_ctrl.hold && !pwr_pc_ctrl.close_all && !ref_all_pending;
     act_cmd   = '{cmd: ROW_ACT, bank: '0, row: '0};
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       if (act_first[i]) begin
@@ -539,13 +378,11 @@ module sbm_scheduler
       kind_q      <= BATCH_IDLE;
       rd_batch_q  <= '0;
       wr_batch_q  <= '0;
-      protect_q   <= 1'b0;
     end else if (switch_now && !pwr_pc_ctrl.hold) begin
       dir_write_q <= !dir_write_q;
       kind_q      <= next_kind[pick_select];
       rd_batch_q  <= '0;
       wr_batch_q  <= '0;
-      protect_q   <= dir_write_q;
     end else begin
       rd_batch_q <= saturate_add(rd_batch_q, read_picks);
       wr_batch_q <= saturate_add(wr_batch_q, write_picks);
@@ -599,204 +436,55 @@ module sbm_scheduler
     end
   end
 
-  // COMMAND PIPELINE, STAGE 1 (PAYLOAD READ)
-  typedef struct packed {
-    logic  valid;
-    logic  write;
-    logic  fwd;
-    bank_t bank;
-    col_t  col;
-    logic  ap;
-  } col_stage_t;
+  // COMMAND AND WRITE-DATA PIPELINE
+  logic [COL_SLOTS-1:0] fire_write;
+  logic [COL_SLOTS-1:0] fwd_s1;
+  logic [COL_SLOTS-1:0] pick_ap;
+  logic                 row_pipe_empty;
 
-  col_stage_t [COL_SLOTS-1:0] col_s1;
-  row_cmd_t                   row_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      col_s1 <= '0;
-      row_s1 <= '{cmd: ROW_NOP, bank: '0, row: '0};
-    end else begin
-      for (int s = 0; s < COL_SLOTS; s++) begin
-        col_s1[s] <= '{
-            valid: slot_pick[s].valid,
-            write: dir_write_q,
-            fwd: pick_fwd[s],
-            bank: slot_pick[s].bank,
-            col: slot_pick[s].col,
-            ap: sched_col_cmd[s].ap
-        };
-      end
-      row_s1 <= sched_row_cmd;
-    end
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_ap
+    assign pick_ap[s] = sched_col_cmd[s].ap;
   end
 
-  // WRITE-DATA TIMING
-  // A write at slot s reaches the DFI in phase 2s+PC_ID, so its data is due WL CK later. The
-  // buffer read is delayed to the cycle before the data leaves, and the phase is fixed per slot.
-  localparam int unsigned DELAY_W = $clog2(WDATA_DELAY_MAX + 1);
-
-  logic [COL_SLOTS-1:0][DELAY_W-1:0] data_delay;
-  logic [COL_SLOTS-1:0][PHASE_W-1:0] data_phase;
-
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_wdata_timing
-    logic [T_W:0] data_ck;
-    assign data_ck = (T_W + 1)'(cfg.timing.wl) + (T_W + 1)'(2 * s + PC_ID);
-    assign data_delay[s] = (data_ck[T_W:2] > (T_W - 1)'(WDATA_DELAY_MAX)) ?
-        DELAY_W'(WDATA_DELAY_MAX) : DELAY_W'(data_ck[T_W:2]);
-    assign data_phase[s] = data_ck[1:0];
-  end
-
-  // WRITE-DATA DELAY LINE
-  // Position k fires its buffer read k-1 cycles from now. Entries enter at their fixed delay
-  // and only move down, so an insert never meets an entry already in the line.
-  logic [COL_SLOTS-1:0][WDATA_DELAY_MAX:1]                  line_valid_q;
-  logic [COL_SLOTS-1:0][WDATA_DELAY_MAX:1][WBUF_SLOT_W-1:0] line_slot_q;
-  logic [COL_SLOTS-1:0]                                     fire_write;
-  logic [COL_SLOTS-1:0][  WBUF_SLOT_W-1:0]                  fire_slot;
-
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_line
-    logic write_s1;
-    assign write_s1 = col_s1[s].valid && col_s1[s].write;
-
-    // The port is taken next cycle by the entry about to fire or by a write that enters at one.
-    assign wbuf_busy[s] = line_valid_q[s][2] || (write_s1 && data_delay[s] == DELAY_W'(1));
-
-    always_comb begin
-      if (write_s1 && data_delay[s] == '0) begin
-        fire_write[s] = 1'b1;
-        fire_slot[s]  = wq_issue[s].wbuf_slot;
-      end else begin
-        fire_write[s] = line_valid_q[s][1];
-        fire_slot[s]  = line_slot_q[s][1];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        line_valid_q[s] <= '0;
-        line_slot_q[s]  <= '0;
-      end else begin
-        for (int k = 1; k < WDATA_DELAY_MAX; k++) begin
-          line_valid_q[s][k] <= line_valid_q[s][k+1];
-          line_slot_q[s][k]  <= line_slot_q[s][k+1];
-        end
-        line_valid_q[s][WDATA_DELAY_MAX] <= 1'b0;
-        if (write_s1 && data_delay[s] != '0) begin
-          line_valid_q[s][data_delay[s]] <= 1'b1;
-          line_slot_q[s][data_delay[s]]  <= wq_issue[s].wbuf_slot;
-        end
-      end
-    end
-
-    always_comb begin
-      sched_wbuf_read[s] = '0;
-      if (col_s1[s].valid && col_s1[s].fwd) begin
-        sched_wbuf_read[s] = '{valid: 1'b1, forward: 1'b1, slot: rq_issue[s].wbuf_slot};
-      end else if (fire_write[s]) begin
-        sched_wbuf_read[s] = '{valid: 1'b1, forward: 1'b0, slot: fire_slot[s]};
-      end
-    end
-  end
-
-  // COMMAND PIPELINE, STAGE 2 (OUTPUT)
-  col_cmd_t  [COL_SLOTS-1:0] col_s2;
-  rd_issue_t [COL_SLOTS-1:0] rd_s2;
-  row_cmd_t                  row_s2;
-  logic      [COL_SLOTS-1:0] data_ready_q;  // write data arrives from the buffer this cycle
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      col_s2       <= '0;
-      rd_s2        <= '0;
-      row_s2       <= '{cmd: ROW_NOP, bank: '0, row: '0};
-      data_ready_q <= '0;
-    end else begin
-      for (int s = 0; s < COL_SLOTS; s++) begin
-        col_s2[s] <= '{
-            cmd:
-            (
-            col_s1[s].valid && !col_s1[s].fwd
-            ) ?
-            (col_s1[s].write ? COL_WR : COL_RD)
-            :
-            COL_NOP,
-            bank: col_s1[s].bank,
-            col: col_s1[s].col,
-            ap: col_s1[s].ap && col_s1[s].valid && !col_s1[s].fwd
-        };
-        rd_s2[s] <= '{
-            valid: col_s1[s].valid && !col_s1[s].write,
-            fwd: col_s1[s].fwd,
-            port: rq_issue[s].port,
-            slot: rq_issue[s].slot
-        };
-      end
-      row_s2       <= row_s1;
-      data_ready_q <= fire_write;
-    end
-  end
-
-  assign pc_row_cmd  = row_s2;
-  assign pc_col_cmd  = col_s2;
-  assign pc_rd_issue = rd_s2;
-  assign pc_fwd_data = wq_wbuf_data;
-
-  // WRITE DATA TO THE PHASES
-  // A burst whose first beat falls in phase 3 sends its second beat in phase 0 of the next cycle.
-  wrdata_phase_t spill_q;
-  wrdata_phase_t spill_d;
-
-  wrdata_phase_t [COL_SLOTS-1:0] beat0;
-  wrdata_phase_t [COL_SLOTS-1:0] beat1;
-
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_beat
-    assign beat0[s] = '{
-            en: 1'b1,
-            data: wq_wbuf_data[s][DFI_DATA_W-1:0],
-            mask: ~wq_wbuf_strb[s][DFI_MASK_W-1:0]
-        };
-    assign beat1[s] = '{
-            en: 1'b1,
-            data: wq_wbuf_data[s][AXI_DATA_W-1:DFI_DATA_W],
-            mask: ~wq_wbuf_strb[s][AXI_STRB_W-1:DFI_MASK_W]
-        };
-  end
-
-  always_comb begin
-    pc_wrdata    = '0;
-    pc_wrdata[0] = spill_q;
-    spill_d      = '0;
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      if (data_ready_q[s]) begin
-        pc_wrdata[data_phase[s]] = beat0[s];
-        if (data_phase[s] == PHASE_W'(NUM_PHASES - 1)) spill_d = beat1[s];
-        else pc_wrdata[data_phase[s]+1] = beat1[s];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spill_q <= '0;
-    end else begin
-      spill_q <= spill_d;
-    end
-  end
+  sbm_sched_issue_pipe #(
+      .PC_ID          (PC_ID),
+      .WDATA_DELAY_MAX(WDATA_DELAY_MAX)
+  ) u_issue_pipe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wl             (cfg.timing.wl),
+      .dir_write      (dir_write_q),
+      .pick_valid     (slot_valid),
+      .pick_fwd       (pick_fwd),
+      .pick_bank      (slot_bank),
+      .pick_col       (slot_col),
+      .pick_ap        (pick_ap),
+      .sched_row_cmd  (sched_row_cmd),
+      .rq_issue       (rq_issue),
+      .wq_issue       (wq_issue),
+      .wq_wbuf_data   (wq_wbuf_data),
+      .wq_wbuf_strb   (wq_wbuf_strb),
+      .wbuf_busy      (wbuf_busy),
+      .sched_wbuf_read(sched_wbuf_read),
+      .fire_write     (fire_write),
+      .fwd_s1         (fwd_s1),
+      .pc_row_cmd     (pc_row_cmd),
+      .pc_col_cmd     (pc_col_cmd),
+      .pc_wrdata      (pc_wrdata),
+      .pc_rd_issue    (pc_rd_issue),
+      .pc_fwd_data    (pc_fwd_data),
+      .pipe_empty     (sched_pipe_empty),
+      .row_pipe_empty (row_pipe_empty)
+  );
 
   // STATUS
   logic [1:0] closed_history_q;
 
   assign sched_idle = rq_count == '0 && wq_count == '0;
 
-  assign sched_pipe_empty = !(|{col_s1[0].valid, col_s1[1].valid, col_s2[0].cmd != COL_NOP,
-                                col_s2[1].cmd != COL_NOP, rd_s2[0].valid, rd_s2[1].valid,
-                                line_valid_q, data_ready_q, spill_q.en});
-
   // The DFI sees a picked command three cycles later but a power command only one cycle later,
   // so the banks must have been closed for the last two cycles as well.
-  assign sched_closed = timing_all_closed && (&closed_history_q) && row_s1.cmd == ROW_NOP &&
-      row_s2.cmd == ROW_NOP;
+  assign sched_closed = timing_all_closed && (&closed_history_q) && row_pipe_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -822,8 +510,8 @@ module sbm_scheduler
     end
     for (int s = 0; s < COL_SLOTS; s++) begin
       if (pick_dram[s]) begin
-        hit_event_d[slot_pick[s].bank] = served_q[slot_pick[s].bank];
-        served_d[slot_pick[s].bank]    = 1'b1;
+        hit_event_d[slot_bank[s]] = served_q[slot_bank[s]];
+        served_d[slot_bank[s]]    = 1'b1;
       end
     end
   end

@@ -24,7 +24,9 @@ module sbm_scheduler_chk
     input logic         [  COL_SLOTS-1:0] fire_write,
     input wbuf_read_t   [  COL_SLOTS-1:0] sched_wbuf_read,
     input logic                           col_s1_fwd0,
-    input logic                           col_s1_fwd1
+    input logic                           col_s1_fwd1,
+    input logic                           dir_write_q,
+    input logic         [   QCOUNT_W-1:0] rq_count
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -132,6 +134,47 @@ module sbm_scheduler_chk
   fwd_credit_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) fwd_credit_q <= CREDIT_W'(RR_FWD_DEPTH));
 
+  // BATCH LENGTHS
+  // The checker counts the columns of each batch itself. A read batch may end before
+  // MIN_READ_BATCH reads only when no read is eligible, and a write batch may pass
+  // MAX_WRITE_BATCH writes only while no read is queued.
+  logic [1:0] writes;
+  logic       read_eligible;
+  int         batch_reads_q;
+  int         batch_writes_q;
+  int         reads_now;
+  int         writes_now;
+
+  assign writes        = {1'b0, write_pick[0]} + {1'b0, write_pick[1]};
+  assign read_eligible = |(rq_view_ready(rq_view));
+  assign reads_now     = batch_reads_q + int'(reads);
+  assign writes_now    = batch_writes_q + int'(writes);
+
+  function automatic logic [QUEUE_DEPTH-1:0] rq_view_ready(input q_view_t [QUEUE_DEPTH-1:0] view);
+    for (int i = 0; i < QUEUE_DEPTH; i++) rq_view_ready[i] = view[i].valid && view[i].ready;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_reads_q  <= 0;
+      batch_writes_q <= 0;
+    end else begin
+      batch_reads_q  <= dir_write_q ? 0 : reads_now;
+      batch_writes_q <= dir_write_q ? writes_now : 0;
+    end
+  end
+
+  min_read_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dir_write_q ##1 dir_write_q
+      |-> $past(reads_now >= int'(cfg.min_read_batch) || !read_eligible));
+  max_write_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_write_q && writes != 2'd0 && rq_count != '0
+      |-> writes_now <= int'(cfg.max_write_batch));
+  writes_in_write_batch :
+  assert property (@(posedge clk) disable iff (!rst_n) |write_pick |-> dir_write_q);
+
   // WRITE-BUFFER READ PORTS
   port0_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) !(col_s1_fwd0 && fire_write[0]));
@@ -159,7 +202,9 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .fwd_credit_q     (fwd_credit_q),
     .fire_write       (fire_write),
     .sched_wbuf_read  (sched_wbuf_read),
-    .col_s1_fwd0      (col_s1[0].valid && col_s1[0].fwd),
-    .col_s1_fwd1      (col_s1[1].valid && col_s1[1].fwd)
+    .col_s1_fwd0      (fwd_s1[0]),
+    .col_s1_fwd1      (fwd_s1[1]),
+    .dir_write_q      (dir_write_q),
+    .rq_count         (rq_count)
 );
 /* verilator lint_on SYNCASYNCNET */

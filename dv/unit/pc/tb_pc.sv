@@ -137,6 +137,11 @@ module tb_pc;
     return add_request(1, 0, bank, row, col, full_mask);
   endfunction
 
+  function automatic int add_port_write(input int port, input int bank, input int row,
+                                        input int col, input bit full_mask);
+    return add_request(1, port, bank, row, col, full_mask);
+  endfunction
+
   function automatic bit same_block(input int a, input int b);
     return requests[a].bank == requests[b].bank && requests[a].row == requests[b].row &&
         requests[a].col == requests[b].col;
@@ -721,7 +726,8 @@ module tb_pc;
     finish_scenario();
   endtask
 
-  // Watermark batch: 50 writes held back, then released with reads waiting.
+  // Watermark batch: 50 writes held back, then released with reads waiting. The read guard
+  // also holds for the first read batch after reset, so the minimum read batch goes first.
   task automatic test_watermark();
     run_t runs[$];
     cfg = default_cfg();
@@ -735,13 +741,19 @@ module tb_pc;
     pwr_pc_ctrl.hold = 1'b0;
     drain("watermark");
     column_runs(runs);
-    check(runs.size() >= 2 && runs[0].write && runs[0].length == 50 - int'(cfg.wq_low), $sformatf(
-          "first write run of %0d writes, %0d expected",
-          runs.size() != 0 ? runs[0].length : 0,
-          50 - int'(cfg.wq_low)
-          ));
-    check(runs.size() >= 2 && !runs[1].write && runs[1].length >= int'(cfg.min_read_batch),
-          "read run after the watermark batch shorter than the minimum");
+    check(runs.size() >= 3, $sformatf("%0d column runs, at least 3 expected", runs.size()));
+    if (runs.size() >= 3) begin
+      check(!runs[0].write && runs[0].length >= int'(cfg.min_read_batch), $sformatf(
+            "first run of %0d %s, at least %0d reads expected",
+            runs[0].length,
+            runs[0].write ? "writes" : "reads",
+            cfg.min_read_batch
+            ));
+      check(runs[1].write && runs[1].length == 50 - int'(cfg.wq_low), $sformatf(
+            "watermark batch of %0d writes, %0d expected", runs[1].length, 50 - int'(cfg.wq_low)));
+      check(!runs[2].write && runs[2].length >= int'(cfg.min_read_batch),
+            "read run after the watermark batch shorter than the minimum");
+    end
     finish_scenario();
   endtask
 
@@ -798,6 +810,9 @@ module tb_pc;
       run_cycles(25);
     end
     drain("all_bank_refresh");
+    // Refresh below the urgent level waits for empty queues in all-bank mode, so the debt of the
+    // traffic phase is paid after the drain.
+    run_cycles(600);
     check(refab_seen >= 3, $sformatf("%0d all-bank refreshes", refab_seen));
     peer_delay = 0;
     finish_scenario();
@@ -937,6 +952,53 @@ module tb_pc;
     finish_scenario();
   endtask
 
+  // Writes from all ports to a few blocks of one bank group, mostly partial, with a low bypass
+  // limit so that blocked entries sit in front of other ports' writes to the same blocks.
+  task automatic test_waw();
+    cfg = default_cfg();
+    cfg.bypass_limit = 4'd1;
+    cfg.timing.refi = 16'd1600;
+    start("waw_cross_port");
+    enable_refresh();
+    for (int round = 0; round < 150; round++) begin
+      for (int i = 0; i < $urandom_range(1, 6); i++) begin
+        int bank;
+        bank = $urandom_range(0, BANKS_PER_BG - 1);
+        if ($urandom_range(0, 3) == 0) begin
+          void'(add_read($urandom_range(0, 3), bank, $urandom_range(0, 2), $urandom_range(0, 3)));
+        end else begin
+          void'(add_port_write($urandom_range(0, 3), bank, $urandom_range(0, 2),
+                               $urandom_range(0, 3), 1'($urandom_range(0, 3) == 0)));
+        end
+      end
+      run_cycles($urandom_range(1, 4));
+    end
+    drain("waw_cross_port");
+    finish_scenario();
+  endtask
+
+  // Bank 1 reaches its bypass limit, so its next hit is blocked while two ports hold writes to
+  // one block of bank 0 in the same bank group. The younger write must still wait.
+  task automatic test_waw_blocked();
+    cfg = default_cfg();
+    cfg.bypass_limit = 4'd1;
+    start("waw_blocked_group");
+    pwr_pc_ctrl.hold = 1'b1;
+    hold_since = cycle;
+    void'(add_port_write(0, 1, 30, 0, 1));
+    void'(add_port_write(0, 1, 31, 0, 1));
+    void'(add_port_write(0, 1, 30, 1, 1));
+    void'(add_port_write(0, 1, 30, 2, 1));
+    void'(add_port_write(0, 0, 40, 5, 0));
+    void'(add_port_write(1, 0, 40, 5, 0));
+    run_cycles(20);
+    pwr_pc_ctrl.hold = 1'b0;
+    // The column monitor gives each write column to the oldest queued write of its block, so a
+    // write that passes an older one shows up as wrong data on the DFI.
+    drain("waw_blocked_group");
+    finish_scenario();
+  endtask
+
   // Hold and close-all with pages open, then the status outputs.
   task automatic test_power();
     cfg = default_cfg();
@@ -1015,6 +1077,8 @@ module tb_pc;
     void'($urandom(seed));
 
     test_basic();
+    test_waw();
+    test_waw_blocked();
     test_dual_column();
     test_watermark();
     test_bypass_limit();

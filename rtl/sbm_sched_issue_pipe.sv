@@ -1,0 +1,232 @@
+// Command and write-data pipeline behind the picks of one pseudo-channel.
+module sbm_sched_issue_pipe
+  import sbm_pkg::*;
+#(
+    parameter int unsigned PC_ID = 0,
+    parameter int unsigned WDATA_DELAY_MAX = 16
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic          [         T_W-1:0]                 wl,
+    input  logic                                             dir_write,
+    input  logic          [   COL_SLOTS-1:0]                 pick_valid,
+    input  logic          [   COL_SLOTS-1:0]                 pick_fwd,
+    input  bank_t         [   COL_SLOTS-1:0]                 pick_bank,
+    input  col_t          [   COL_SLOTS-1:0]                 pick_col,
+    input  logic          [   COL_SLOTS-1:0]                 pick_ap,
+    input  row_cmd_t                                         sched_row_cmd,
+    /* verilator lint_off UNUSEDSIGNAL */  // payload fields of the other direction
+    input  q_issue_t      [   COL_SLOTS-1:0]                 rq_issue,
+    input  q_issue_t      [   COL_SLOTS-1:0]                 wq_issue,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [   COL_SLOTS-1:0][AXI_DATA_W-1:0] wq_wbuf_data,
+    input  logic          [   COL_SLOTS-1:0][AXI_STRB_W-1:0] wq_wbuf_strb,
+    output logic          [   COL_SLOTS-1:0]                 wbuf_busy,
+    output wbuf_read_t    [   COL_SLOTS-1:0]                 sched_wbuf_read,
+    output logic          [   COL_SLOTS-1:0]                 fire_write,
+    output logic          [   COL_SLOTS-1:0]                 fwd_s1,  // a forwarded read takes its data
+    output row_cmd_t                                         pc_row_cmd,
+    output col_cmd_t      [   COL_SLOTS-1:0]                 pc_col_cmd,
+    output wrdata_phase_t [  NUM_PHASES-1:0]                 pc_wrdata,
+    output rd_issue_t     [   COL_SLOTS-1:0]                 pc_rd_issue,
+    output logic          [   COL_SLOTS-1:0][AXI_DATA_W-1:0] pc_fwd_data,
+    output logic                                             pipe_empty,
+    output logic                                             row_pipe_empty
+);
+
+  // COMMAND PIPELINE, STAGE 1 (PAYLOAD READ)
+  typedef struct packed {
+    logic  valid;
+    logic  write;
+    logic  fwd;
+    bank_t bank;
+    col_t  col;
+    logic  ap;
+  } col_stage_t;
+
+  col_stage_t [COL_SLOTS-1:0] col_s1;
+  row_cmd_t                   row_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_s1 <= '0;
+      row_s1 <= '{cmd: ROW_NOP, bank: '0, row: '0};
+    end else begin
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        col_s1[s] <= '{
+            valid: pick_valid[s],
+            write: dir_write,
+            fwd: pick_fwd[s],
+            bank: pick_bank[s],
+            col: pick_col[s],
+            ap: pick_ap[s]
+        };
+      end
+      row_s1 <= sched_row_cmd;
+    end
+  end
+
+  // WRITE-DATA TIMING
+  // A write at slot s reaches the DFI in phase 2s+PC_ID, so its data is due WL CK later. The
+  // buffer read is delayed to the cycle before the data leaves, and the phase is fixed per slot.
+  localparam int unsigned DELAY_W = $clog2(WDATA_DELAY_MAX + 1);
+
+  logic [COL_SLOTS-1:0][DELAY_W-1:0] data_delay;
+  logic [COL_SLOTS-1:0][PHASE_W-1:0] data_phase;
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_wdata_timing
+    logic [T_W:0] data_ck;
+    assign data_ck = (T_W + 1)'(wl) + (T_W + 1)'(2 * s + PC_ID);
+    assign data_delay[s] = (data_ck[T_W:2] > (T_W - 1)'(WDATA_DELAY_MAX)) ?
+        DELAY_W'(WDATA_DELAY_MAX) : DELAY_W'(data_ck[T_W:2]);
+    assign data_phase[s] = data_ck[1:0];
+  end
+
+  // WRITE-DATA DELAY LINE
+  // Position k fires its buffer read k-1 cycles from now. Entries enter at their fixed delay
+  // and only move down, so an insert never meets an entry already in the line.
+  logic [COL_SLOTS-1:0][WDATA_DELAY_MAX:1]                  line_valid_q;
+  logic [COL_SLOTS-1:0][WDATA_DELAY_MAX:1][WBUF_SLOT_W-1:0] line_slot_q;
+  logic [COL_SLOTS-1:0][  WBUF_SLOT_W-1:0]                  fire_slot;
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_line
+    logic write_s1;
+    assign write_s1 = col_s1[s].valid && col_s1[s].write;
+
+    // The port is taken next cycle by the entry about to fire or by a write that enters at one.
+    assign wbuf_busy[s] = line_valid_q[s][2] || (write_s1 && data_delay[s] == DELAY_W'(1));
+
+    always_comb begin
+      if (write_s1 && data_delay[s] == '0) begin
+        fire_write[s] = 1'b1;
+        fire_slot[s]  = wq_issue[s].wbuf_slot;
+      end else begin
+        fire_write[s] = line_valid_q[s][1];
+        fire_slot[s]  = line_slot_q[s][1];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        line_valid_q[s] <= '0;
+        line_slot_q[s]  <= '0;
+      end else begin
+        for (int k = 1; k < WDATA_DELAY_MAX; k++) begin
+          line_valid_q[s][k] <= line_valid_q[s][k+1];
+          line_slot_q[s][k]  <= line_slot_q[s][k+1];
+        end
+        line_valid_q[s][WDATA_DELAY_MAX] <= 1'b0;
+        if (write_s1 && data_delay[s] != '0) begin
+          line_valid_q[s][data_delay[s]] <= 1'b1;
+          line_slot_q[s][data_delay[s]]  <= wq_issue[s].wbuf_slot;
+        end
+      end
+    end
+
+    always_comb begin
+      sched_wbuf_read[s] = '0;
+      if (col_s1[s].valid && col_s1[s].fwd) begin
+        sched_wbuf_read[s] = '{valid: 1'b1, forward: 1'b1, slot: rq_issue[s].wbuf_slot};
+      end else if (fire_write[s]) begin
+        sched_wbuf_read[s] = '{valid: 1'b1, forward: 1'b0, slot: fire_slot[s]};
+      end
+    end
+  end
+
+  // COMMAND PIPELINE, STAGE 2 (OUTPUT)
+  col_cmd_t  [COL_SLOTS-1:0] col_s2;
+  rd_issue_t [COL_SLOTS-1:0] rd_s2;
+  row_cmd_t                  row_s2;
+  logic      [COL_SLOTS-1:0] data_ready_q;  // write data arrives from the buffer this cycle
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_s2       <= '0;
+      rd_s2        <= '0;
+      row_s2       <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      data_ready_q <= '0;
+    end else begin
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        col_s2[s] <= '{
+            cmd:
+            (
+            col_s1[s].valid && !col_s1[s].fwd
+            ) ?
+            (col_s1[s].write ? COL_WR : COL_RD)
+            :
+            COL_NOP,
+            bank: col_s1[s].bank,
+            col: col_s1[s].col,
+            ap: col_s1[s].ap && col_s1[s].valid && !col_s1[s].fwd
+        };
+        rd_s2[s] <= '{
+            valid: col_s1[s].valid && !col_s1[s].write,
+            fwd: col_s1[s].fwd,
+            port: rq_issue[s].port,
+            slot: rq_issue[s].slot
+        };
+      end
+      row_s2       <= row_s1;
+      data_ready_q <= fire_write;
+    end
+  end
+
+  assign pc_row_cmd  = row_s2;
+  assign pc_col_cmd  = col_s2;
+  assign pc_rd_issue = rd_s2;
+  assign pc_fwd_data = wq_wbuf_data;
+
+  // WRITE DATA TO THE PHASES
+  // A burst whose first beat falls in phase 3 sends its second beat in phase 0 of the next cycle.
+  wrdata_phase_t spill_q;
+  wrdata_phase_t spill_d;
+
+  wrdata_phase_t [COL_SLOTS-1:0] beat0;
+  wrdata_phase_t [COL_SLOTS-1:0] beat1;
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_beat
+    assign beat0[s] = '{
+            en: 1'b1,
+            data: wq_wbuf_data[s][DFI_DATA_W-1:0],
+            mask: ~wq_wbuf_strb[s][DFI_MASK_W-1:0]
+        };
+    assign beat1[s] = '{
+            en: 1'b1,
+            data: wq_wbuf_data[s][AXI_DATA_W-1:DFI_DATA_W],
+            mask: ~wq_wbuf_strb[s][AXI_STRB_W-1:DFI_MASK_W]
+        };
+  end
+
+  always_comb begin
+    pc_wrdata    = '0;
+    pc_wrdata[0] = spill_q;
+    spill_d      = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (data_ready_q[s]) begin
+        pc_wrdata[data_phase[s]] = beat0[s];
+        if (data_phase[s] == PHASE_W'(NUM_PHASES - 1)) spill_d = beat1[s];
+        else pc_wrdata[data_phase[s]+1] = beat1[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_q <= '0;
+    end else begin
+      spill_q <= spill_d;
+    end
+  end
+
+  // STATUS
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_fwd
+    assign fwd_s1[s] = col_s1[s].valid && col_s1[s].fwd;
+  end
+
+  assign pipe_empty = !(|{col_s1[0].valid, col_s1[1].valid, col_s2[0].cmd != COL_NOP,
+                          col_s2[1].cmd != COL_NOP, rd_s2[0].valid, rd_s2[1].valid,
+                          line_valid_q, data_ready_q, spill_q.en});
+
+  assign row_pipe_empty = row_s1.cmd == ROW_NOP && row_s2.cmd == ROW_NOP;
+
+endmodule
