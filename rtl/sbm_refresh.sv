@@ -132,17 +132,24 @@ module sbm_refresh
   end
 
   // REQUEST
+  // Below the urgent level a due refresh waits while every bank left in the round holds queued
+  // hits (in all-bank mode, while any request is queued).
   debt_t pullin_floor;
   debt_t urgent_level;
   logic  pull_in;
   logic  owed;
   logic  urgent_d;
+  logic  quiet_left;
+  logic  postpone;
 
   assign pullin_floor = -debt_t'(cfg.ref_pullin_limit);
-  assign urgent_level = debt_t'(cfg.ref_postpone_limit) - debt_t'(1);
+  assign urgent_level = (cfg.ref_postpone_limit > REF_DEBT_W'(2)) ?
+      debt_t'(cfg.ref_postpone_limit) - debt_t'(1) : debt_t'(1);
   assign owed         = debt_d > debt_t'(0);
   assign pull_in      = sched_idle && !owed && debt_d > pullin_floor;
   assign urgent_d     = owed && debt_d >= urgent_level;
+  assign quiet_left   = (~done_d & ~policy_bank_hit) != '0;
+  assign postpone     = cfg.ref_all_bank ? !sched_idle : !quiet_left;
 
   logic req_valid_q;
 
@@ -162,7 +169,7 @@ module sbm_refresh
       done_q      <= done_d;
       target_q    <= target_d;
       urgent_q    <= urgent_d;
-      req_valid_q <= owed || pull_in;
+      req_valid_q <= (owed && (urgent_d || !postpone)) || pull_in;
     end
   end
 

@@ -129,12 +129,13 @@ module tb_init_power;
   bit pages_open[NUM_PC];
   int close_delay[NUM_PC];
   bit refresh_due[NUM_PC];
+  int refresh_left[NUM_PC];  // cycles of a refresh still in progress, queues stay empty
   bit port_work = 1'b0;
 
   always_comb begin
     for (int c = 0; c < NUM_PC; c++) begin
       pc_pwr_status[c].empty = (queued[c] == 0);
-      pc_pwr_status[c].closed = !pages_open[c];
+      pc_pwr_status[c].closed = !pages_open[c] && (refresh_left[c] == 0);
       pc_pwr_status[c].refresh_due = refresh_due[c];
     end
   end
@@ -146,6 +147,7 @@ module tb_init_power;
         queued[c] <= queued[c] - 1;
         pages_open[c] <= 1'b1;
       end
+      if (refresh_left[c] > 0) refresh_left[c] <= refresh_left[c] - 1;
       if (pwr_pc_ctrl.hold && pwr_pc_ctrl.close_all && pages_open[c]) begin
         if (close_delay[c] == 0) begin
           pages_open[c]  <= 1'b0;
@@ -351,6 +353,7 @@ module tb_init_power;
       pages_open[c] = 1'b0;
       close_delay[c] = 0;
       refresh_due[c] = 1'b0;
+      refresh_left[c] = 0;
     end
     seen.delete();
     cke_rise_ck = -1;
@@ -543,6 +546,128 @@ module tb_init_power;
     check(pde_count == 0, "PDE with PD_ENABLE clear");
   endtask
 
+  // POWER-DOWN RULES, ONE DIRECTED CASE EACH
+  // Refresh work is not activity: a refresh during the idle count neither restarts the count nor
+  // leaves power-down entry early, but PDE waits until the refresh has finished.
+  task automatic test_pd_refresh_not_activity();
+    int idle_start;
+    int refresh_end;
+    int waited;
+
+    cfg.pd_enable = 1'b1;
+    cfg.pd_idle_cycles = 16'd30;
+    pde_count = 0;
+    pdx_count = 0;
+    port_active = 4'b0100;
+    idle(1);
+    port_active = '0;
+    idle_start = cycle;
+    idle(10);
+    refresh_left[1] = 60;
+    waited = 0;
+    while (!pwr_pc_ctrl.hold && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(pwr_pc_ctrl.hold && pwr_pc_ctrl.close_all && pwr_pc_ctrl.refresh_stop,
+          "no power-down entry with a refresh in progress");
+    check(cycle - idle_start <= int'(cfg.pd_idle_cycles) + 2,
+          $sformatf("entry %0d cycles after the last activity, PD_IDLE %0d: refresh counted",
+                    cycle - idle_start, cfg.pd_idle_cycles));
+    refresh_end = -1;
+    waited = 0;
+    while (pde_count == 0 && waited < 200) begin
+      if (refresh_left[1] == 0 && refresh_end < 0) refresh_end = cycle;
+      @(negedge clk);
+      waited++;
+    end
+    check(pde_count == 1, "no PDE after the refresh finished");
+    check(refresh_end >= 0 && 4 * refresh_end <= last_pde_ck,
+          "PDE placed while a refresh was in progress");
+    idle(1);
+    check(pd_active && !dfi_cke, "not in power-down after PDE");
+    leave_power_down();
+  endtask
+
+  // Activity restarts the count, so entry follows the last active cycle by PD_IDLE cycles.
+  task automatic test_pd_idle_count();
+    int last_active;
+    int waited;
+
+    cfg.pd_enable = 1'b1;
+    cfg.pd_idle_cycles = 16'($urandom_range(8, 40));
+    pde_count = 0;
+    pdx_count = 0;
+    for (int burst = 0; burst < 4; burst++) begin
+      idle($urandom_range(1, int'(cfg.pd_idle_cycles) - 2));
+      check(!pwr_pc_ctrl.hold, "entry before PD_IDLE idle cycles");
+      if (burst % 2 == 0) port_active[$urandom_range(0, 3)] = 1'b1;
+      else queued[$urandom_range(0, 1)] = 1;
+      idle(1);
+      port_active = '0;
+    end
+    last_active = cycle;
+    waited = 0;
+    while (!pwr_pc_ctrl.hold && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(pwr_pc_ctrl.hold, "no power-down entry after the last activity");
+    check(cycle - last_active >= int'(cfg.pd_idle_cycles) &&
+          cycle - last_active <= int'(cfg.pd_idle_cycles) + 3,
+          $sformatf("entry %0d cycles after the last activity, PD_IDLE %0d", cycle - last_active,
+                    cfg.pd_idle_cycles));
+    wait_pd_entry(200);
+    leave_power_down();
+  endtask
+
+  // Refresh stays stopped from the entry until the channels are released after PDX and tXP.
+  task automatic leave_power_down();
+    int waited;
+    waited = 0;
+    while (waited < 20) begin
+      check(pwr_pc_ctrl.refresh_stop && pwr_pc_ctrl.hold, "refresh or channels running in power-down");
+      @(negedge clk);
+      waited++;
+    end
+    refresh_due[0] = 1'b1;
+    waited = 0;
+    while (pdx_count == 0 && waited < 40) begin
+      check(pwr_pc_ctrl.refresh_stop, "refresh running before PDX");
+      @(negedge clk);
+      waited++;
+    end
+    check(pdx_count == 1, "urgent refresh did not end power-down");
+    refresh_due[0] = 1'b0;
+    while (pwr_pc_ctrl.hold && waited < 80) begin
+      check(pwr_pc_ctrl.refresh_stop, "refresh running before the release after PDX");
+      @(negedge clk);
+      waited++;
+    end
+    check(!pwr_pc_ctrl.hold && !pwr_pc_ctrl.refresh_stop, "channels not released after PDX");
+    check(4 * (cycle + 1) >= last_pdx_ck + int'(cfg.timing.xp), "released before tXP");
+    cfg.pd_enable = 1'b0;
+    idle(4);
+  endtask
+
+  // SR_REQ wins over power-down, and power-down is not entered while it is set.
+  task automatic test_pd_blocked_by_sr();
+    cfg.pd_enable = 1'b1;
+    cfg.pd_idle_cycles = 16'd4;
+    pde_count = 0;
+    sre_count = 0;
+    srx_count = 0;
+    cfg.sr_request = 1'b1;
+    idle(300);
+    check(pde_count == 0, "PDE while SR_REQ is set");
+    check(sre_count == 1 && sr_active, "no self-refresh on an idle channel");
+    cfg.sr_request = 1'b0;
+    cfg.pd_enable = 1'b0;
+    wait_for("release after self-refresh", 400, WATCH_RELEASE);
+    idle(10);
+    check(!pwr_arb_hold && !sr_active, "arbiters held after self-refresh");
+  endtask
+
   // SELF-REFRESH
   task automatic test_self_refresh(input bit clear_early);
     int request_cycle;
@@ -626,6 +751,9 @@ module tb_init_power;
     test_power_down(0);
     cfg.timing.cke = TIMING_DEFAULT.cke;
     test_pd_abort();
+    test_pd_refresh_not_activity();
+    test_pd_idle_count();
+    test_pd_blocked_by_sr();
 
     // self-refresh, and a request cleared during the drain
     test_self_refresh(1'b0);

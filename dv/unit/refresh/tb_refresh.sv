@@ -74,8 +74,12 @@ module tb_refresh;
     return (debt > DEBT_MAX) ? DEBT_MAX : debt;
   endfunction
 
+  // Urgent from POSTPONE_LIMIT - 1, but never below a debt of one
   function automatic bit model_urgent(input longint debt);
-    return debt > 0 && debt >= longint'(cfg.ref_postpone_limit) - 1;
+    longint level;
+    level = longint'(cfg.ref_postpone_limit) - 1;
+    if (level < 1) level = 1;
+    return debt >= level;
   endfunction
 
   // Cover counts
@@ -86,6 +90,7 @@ module tb_refresh;
   int restarts;
   int refreshes;
   int held;
+  int postponed;
 
   // STIMULUS SETTINGS OF A PHASE
   int issue_rate;  // percent per cycle while requested
@@ -103,6 +108,7 @@ module tb_refresh;
     bit running;
     bit restart;
     bit want_valid;
+    bit wait_for_quiet;
     bit issue;
     @(posedge clk);
     #1;
@@ -124,8 +130,12 @@ module tb_refresh;
     debt = model_debt();
 
     // outputs
-    want_valid = running && (debt > 0 || (idle_before && debt <= 0 &&
-                                          debt > -longint'(cfg.ref_pullin_limit)));
+    // A due refresh below the urgent level waits while every bank left in the round has queued
+    // hits, or in all-bank mode while requests are queued.
+    wait_for_quiet = cfg.ref_all_bank ? !idle_before : ((~done & ~hit_before) == '0);
+    want_valid = running && ((debt > 0 && (model_urgent(debt) || !wait_for_quiet)) ||
+                             (idle_before && debt <= 0 && debt > -longint'(cfg.ref_pullin_limit)));
+    if (running && debt > 0 && !model_urgent(debt) && wait_for_quiet) postponed++;
     check(u_dut.debt_q == 6'(debt), $sformatf("debt %0d, model %0d", u_dut.debt_q, debt));
     check(req.valid == want_valid, $sformatf(
           "refresh_req.valid %0b, model %0b (debt %0d)", req.valid, want_valid, debt));
@@ -258,6 +268,7 @@ module tb_refresh;
     restarts = 0;
     refreshes = 0;
     held = 0;
+    postponed = 0;
     cfg = '0;
     cfg.timing = TIMING_DEFAULT;
     cfg.ref_postpone_limit = REF_POSTPONE_DEFAULT;
@@ -320,9 +331,10 @@ module tb_refresh;
     check(pulled_in > 0, "no refresh pulled in");
     check(steered > 0, "steering never passed a bank with hits");
     check(held > 0, "urgent bank never held");
+    check(postponed > 0, "no due refresh postponed");
     check(restarts > 0, "no restart in mid-run");
-    $display("refreshes %0d, pulled in %0d, urgent cycles %0d, steered %0d, restarts %0d",
-             refreshes, pulled_in, urgent_seen, steered, restarts);
+    $display("refreshes %0d, pulled in %0d, urgent cycles %0d, steered %0d, restarts %0d, postponed %0d",
+             refreshes, pulled_in, urgent_seen, steered, restarts, postponed);
     $display("refresh: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "refresh failed");
     $finish;
