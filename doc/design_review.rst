@@ -117,7 +117,7 @@ Findings
      - Starvation
      - A PRE is allowed once no issuable hit of the current direction remains, whatever the other
        queue holds.
-     - ``adaptive_pre_other_hit``
+     - ``adaptive_pre_other_hit``, ``pre_conflict_write_hits``
    * - C4
      - At a long RL many forwarded reads wait behind DRAM reads and overrun the forward buffer.
      - Data corruption
@@ -137,7 +137,7 @@ Test plan
 Top-level tests run in the C++ harness with the DRAM model and the reference model on fixed seeds.
 Every test checks data and response order, every DRAM rule and the refresh debt.
 
-- ``smoke_rw``: single reads and writes on each port after the default init.
+- ``single_write_read``: single reads and writes on each port after the default init.
 - ``axi_bursts``: INCR, WRAP and FIXED bursts of every size and length, narrow beats and strobes.
 - ``axi_errors``: DECERR above 1 GiB, SLVERR for size and WRAP length, exclusive access gives OKAY.
 - ``backpressure``: random ready and valid gaps on every channel, full queues at each port.
@@ -157,8 +157,11 @@ Every test checks data and response order, every DRAM rule and the refresh debt.
 - ``switch_split_page``: a same-page read and write split across the queues at a direction switch.
 - ``wq_full_read_hits``: a full write queue under a stream of read page hits.
 - ``bypass_oldest_other_bank``: bypass counts saturating while the oldest entry sits in another bank.
-- ``bypass_limit``: target 4, with limits 1, 4, 8 and 15.
-- ``adaptive_pre_other_hit``: a read conflict on a page held open only by write-queue hits.
+- ``bypass_limit_1``, ``bypass_limit_4``, ``bypass_limit_8``, ``bypass_limit_15``: target 4 at
+  each limit.
+- ``adaptive_pre_other_hit``: a read conflict on a page held open only by write-queue hits,
+  latency checked.
+- ``pre_conflict_write_hits``: the same conflict, with the PRE required once tRAS and tRTP allow.
 - ``run_end_new_hits``: runs that end while new same-page requests arrive.
 - ``policy_modes``: closed mode sets every auto-precharge, open mode none, adaptive in between.
 - ``refresh_mid_run``: a refresh landing mid-run on a bank with continuous hits, which clears its
