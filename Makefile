@@ -48,17 +48,21 @@ formal:
 
 # PLANTED FAULTS
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --parallel 2 --jobs 1
 
-# NOT SET UP YET
-coverage pnr:
-	@echo "$@: not set up yet"
-	@exit 1
+# COVERAGE
+coverage:
+	$(PYTHON) dv/coverage/run.py --build $(BUILD)/cov
 
 # SYNTHESIS
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD)
+
+# LAYOUT, UNIT BY UNIT
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	$(PNR_CMD)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into the mutant table.
-
-Every logic line of the shipped RTL that takes an operator is a candidate. Control and other
-lines are pooled across all units, each pool is ordered once by shuf from a fixed random source,
-and the first rows of each are taken, so half of the faults sit in control logic. The fault of
-each line is drawn from OPERATORS. The table is drawn once; --add only appends rows.
-"""
 import argparse
 import random
 import re
@@ -39,6 +32,8 @@ FILE_TESTS = {
     "rtl/sbm_ram_1r1w.sv": "unit/queues",
     "rtl/sbm_page_policy.sv": "unit/pc",
     "rtl/sbm_scheduler.sv": "unit/pc",
+    "rtl/sbm_sched_col_pick.sv": "unit/pc",
+    "rtl/sbm_sched_issue_pipe.sv": "unit/pc",
     "rtl/sbm_pc.sv": "unit/pc",
     "rtl/sbm_bank_timing.sv": "unit/bank_timing",
     "rtl/sbm_refresh.sv": "unit/refresh",
@@ -93,7 +88,8 @@ DECLARATION = re.compile(
     r"(\s*,\s*\w+(\s*\[[^\]]*\])*)*\s*[;,]?\s*$"
 )
 STRUCTURE = re.compile(
-    r"^\s*(end\s+else\s+)?(for|if)\s*\(.*\bbegin\s*:\s*g_\w+|^\s*for\s*\(|^\s*\.[A-Z][A-Z0-9_]*\s*\("
+    r"^\s*(end\s+else\s+)?(for|if)\s*\(.*\bbegin\s*:\s*g_\w+|"
+    r"^\s*for\s*\(|^\s*\.[A-Z][A-Z0-9_]*\s*\("
 )
 TASKS = re.compile(r"\$(error|fatal|warning|info|display|finish|stop)\b")
 
@@ -173,7 +169,8 @@ def previous_code(text, index):
     return ""
 
 
-STATEMENT_END = re.compile(r"(;|\bbegin(\s*:\s*\w+)?|\bend(\s*:\s*\w+)?|\belse|\bendcase|^\s*\w+\s*:)$")
+STATEMENT_END = re.compile(
+    r"(;|\bbegin(\s*:\s*\w+)?|\bend(\s*:\s*\w+)?|\belse|\bendcase|^\s*\w+\s*:)$")
 
 
 def statement_of(text, index):
@@ -187,6 +184,8 @@ def statement_of(text, index):
     return " ".join(code_of(line).strip() for line in text[start:index + 1])
 
 
+# Control and other lines are pooled across all units, each pool is ordered once by shuf, and
+# the first rows of each are taken, so that half of the faults sit in control logic.
 def candidates():
     """Candidate lines split into control and other, in file-list and line order."""
     control, other = [], []
@@ -249,7 +248,7 @@ def mutate(entry, chooser):
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description="Draw one-line RTL faults into the mutant table.")
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--add", type=int, default=0,
                         help="append this many rows to an existing table")

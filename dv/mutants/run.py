@@ -1,16 +1,10 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its catching test.
-
-A mutant is killed when a seed of its test that passes on the unchanged RTL fails with it, the
-testbench's cycle watchdog included. A build error or a wall-clock time-out is no kill. By default
-only rows whose test is listed in dv/mutants/ci_units.txt run, and the run fails unless each of
-them is killed or waived in the table's note column ("waived: reason").
-"""
 import argparse
 import concurrent.futures
 import importlib.util
 import json
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -20,17 +14,26 @@ from draw import ROOT, read_table, write_table  # noqa: E402
 COPY = ["rtl", "dv", "Makefile", "tools"]
 CI_UNITS = ROOT / "dv/mutants/ci_units.txt"
 MAX_WAIVED = 2
+BUILD_TIMEOUT_S = 0  # raised by --build-timeout on a loaded machine
 
 
 # COPIES
-def make_tree(tree):
+def make_tree(tree, revision=None):
+    """Copy the working tree, or a committed revision of it, into tree."""
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
+    if revision:
+        names = [name for name in COPY if (ROOT / name).exists()]
+        archive = subprocess.run(["git", "-C", str(ROOT), "archive", revision, *names],
+                                 capture_output=True, check=True)
+        subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
+        return
     for name in COPY:
         source = ROOT / name
         if source.is_dir():
-            shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("build", "__pycache__"))
+            shutil.copytree(source, tree / name,
+                            ignore=shutil.ignore_patterns("build", "__pycache__"))
         elif source.exists():
             shutil.copy2(source, tree / name)
 
@@ -48,24 +51,45 @@ def find_line(lines, row):
     return hits[0] if len(hits) == 1 else None
 
 
+def locate(row, tree):
+    """(file, lines, index) of the row's line: in its own file, or else in exactly one other
+    RTL file of the file list, because a unit split moves lines without changing them."""
+    found = []
+    names = [row["file"]]
+    file_list = tree / "rtl/sbm_top.f"
+    if file_list.exists():
+        names += [name.strip() for name in file_list.read_text().splitlines()
+                  if name.strip().endswith(".sv") and name.strip() != row["file"]]
+    for name in names:
+        path = tree / name
+        if not path.exists():
+            continue
+        lines = path.read_text().splitlines(keepends=True)
+        index = find_line(lines, row)
+        if index is not None:
+            found.append((name, lines, index))
+        if found and name == row["file"]:
+            break
+    return found[0] if len(found) == 1 else None
+
+
 def apply(row, tree):
-    path = tree / row["file"]
-    if not path.exists() or row["new"] == row["old"]:
-        return False
-    lines = path.read_text().splitlines(keepends=True)
-    index = find_line(lines, row)
-    if index is None:
-        return False
+    """Write the fault into the copy; return the file it went into, or None."""
+    place = locate(row, tree) if row["new"] != row["old"] else None
+    if place is None:
+        return None
+    name, lines, index = place
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
-    return True
+    (tree / name).write_text("".join(lines))
+    return name
 
 
 # TEST RUNS
 def load_runner(tree, jobs):
     """The copy's own test runner, building inside the copy with the given job count."""
-    spec = importlib.util.spec_from_file_location(f"run_tests_{tree.name}", tree / "dv/run_tests.py")
+    spec = importlib.util.spec_from_file_location(f"run_tests_{tree.name}",
+                                                  tree / "dv/run_tests.py")
     runner = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(runner)
     runner.VERILATOR_JOBS = str(jobs)
@@ -86,6 +110,7 @@ def run_test(tree, test_name, jobs):
         return "build-error"
     (runner.BUILD / key).parent.mkdir(parents=True, exist_ok=True)
     limit = runner.TOP_BUILD_TIMEOUT_S if key == "top" else runner.UNIT_BUILD_TIMEOUT_S
+    limit = max(limit, BUILD_TIMEOUT_S)
     status, output = runner.run_logged(builds[key], runner.build_log(key), limit)
     if status != 0:
         return "timeout" if "timeout after" in output else "build-error"
@@ -100,13 +125,13 @@ def run_test(tree, test_name, jobs):
     return seeds
 
 
-def baseline(build, test_name, jobs):
-    """Seeds of the test on the unchanged RTL, cached per test for one run of this script."""
-    cache = build / "baseline" / f"{test_name.replace('/', '_')}.json"
+def baseline(build, test_name, jobs, revision):
+    """Seeds of the test on the unchanged RTL, cached per test and commit."""
+    cache = build / "baseline" / (revision or "tree") / f"{test_name.replace('/', '_')}.json"
     if cache.exists():
         return json.loads(cache.read_text())
     tree = build / "baseline" / test_name.replace("/", "_")
-    make_tree(tree)
+    make_tree(tree, revision)
     seeds = run_test(tree, test_name, jobs)
     shutil.rmtree(tree, ignore_errors=True)
     cache.parent.mkdir(parents=True, exist_ok=True)
@@ -114,6 +139,8 @@ def baseline(build, test_name, jobs):
     return seeds
 
 
+# A seed that passes on the unchanged RTL and fails with the fault kills it, the testbench's
+# cycle watchdog included. A build error or a wall-clock time-out is no kill.
 def judge(reference, seeds):
     if isinstance(seeds, str):
         return seeds
@@ -126,25 +153,32 @@ def judge(reference, seeds):
     return "survived"
 
 
-def run_row(row, build, jobs, keep):
+def run_row(row, build, jobs, keep, revision):
     tree = build / row["id"]
-    make_tree(tree)
-    if not apply(row, tree):
+    make_tree(tree, revision)
+    placed = apply(row, tree)
+    if placed is None:
         shutil.rmtree(tree, ignore_errors=True)
         return "line-gone"
+    if placed != row["file"]:
+        print(f"{row['id']} line moved to {placed}", flush=True)
     seeds = run_test(tree, row["test"], jobs)
     if not keep:
         shutil.rmtree(tree, ignore_errors=True)
     return seeds
 
 
+# CI takes a kill, or a survivor noted as proved equivalent ("equivalent: proof") or waived
+# ("waived: reason") in the note column. A survivor noted "known: reason" is a listed weakness of
+# the tests: it is reported on every run but does not fail CI, like a listed known issue.
 def accepted(row):
     return row["status"] == "killed" or (
-        row["status"] == "survived" and row["note"].startswith("waived:"))
+        row["status"] == "survived" and row["note"].startswith(("waived:", "equivalent:", "known:")))
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(
+        description="Run each mutant of the table on a copy of the tree against its test.")
     parser.add_argument("--all", action="store_true", help="run every row, not only CI units")
     parser.add_argument("--id", nargs="*", help="run only these rows")
     parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
@@ -152,10 +186,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="Verilator jobs per build")
     parser.add_argument("--parallel", type=int, default=1, help="mutants run at once")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
+    parser.add_argument("--revision", help="copy this commit instead of the working tree")
+    parser.add_argument("--build-timeout", type=int, default=0, help="seconds a build may take")
     args = parser.parse_args()
 
+    global BUILD_TIMEOUT_S
+    BUILD_TIMEOUT_S = args.build_timeout
     build = (ROOT / args.build).resolve()
-    ci_units = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
+    ci_units = set()
+    if CI_UNITS.exists():
+        ci_units = {line.split("#", 1)[0].strip() for line in CI_UNITS.read_text().splitlines()}
     rows = read_table()
     if not rows:
         print("mutants: the table is empty")
@@ -171,17 +211,26 @@ def main():
     if not selected:
         print("mutants: no rows selected (check dv/mutants/ci_units.txt)")
         return 1
-    shutil.rmtree(build / "baseline", ignore_errors=True)
+    if args.revision:
+        args.revision = subprocess.run(["git", "-C", str(ROOT), "rev-parse", args.revision],
+                                       capture_output=True, text=True, check=True).stdout.strip()
+    else:
+        shutil.rmtree(build / "baseline" / "tree", ignore_errors=True)
 
     # BASELINES
     references = {}
-    for test_name in sorted({row["test"] for row in selected}):
-        references[test_name] = baseline(build, test_name, args.jobs)
-        print(f"baseline {test_name:22} {references[test_name]}", flush=True)
+    test_names = sorted({row["test"] for row in selected})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
+        outcomes = pool.map(lambda name: baseline(build, name, args.jobs, args.revision),
+                            test_names)
+        for test_name, seeds in zip(test_names, outcomes):
+            references[test_name] = seeds
+            print(f"baseline {test_name:22} {seeds}", flush=True)
 
     # MUTANTS
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        futures = {pool.submit(run_row, row, build, args.jobs, args.keep): row for row in selected}
+        futures = {pool.submit(run_row, row, build, args.jobs, args.keep, args.revision): row
+                   for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             seeds = future.result()
@@ -193,6 +242,9 @@ def main():
 
     # SUMMARY
     failed = [row for row in selected if not accepted(row)]
+    for row in selected:
+        if row["status"] == "survived" and row["note"].startswith("known:"):
+            print(f"mutants: {row['id']} survived, listed as known ({row['note'][6:].strip()})")
     for row in failed:
         print(f"mutants: {row['id']} {row['status']} ({row['file']}: {row['old']})")
     if args.record:

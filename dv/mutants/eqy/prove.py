@@ -1,0 +1,49 @@
+#!/usr/bin/env python3
+import argparse
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from draw import ROOT, read_table  # noqa: E402
+from run import apply, make_tree  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Prove a surviving mutant equal to the RTL of its unit with eqy.")
+    parser.add_argument("id", help="row of the mutant table")
+    parser.add_argument("--build", default="build/mutants/eqy", help="folder for the copies")
+    parser.add_argument("--revision", help="copy this commit instead of the working tree")
+    args = parser.parse_args()
+
+    rows = {row["id"]: row for row in read_table()}
+    row = rows.get(args.id)
+    if row is None:
+        print(f"prove: no row {args.id}")
+        return 1
+    script = HERE / f"{Path(row['file']).stem}.eqy"
+    if not script.exists():
+        print(f"prove: no equivalence script {script.relative_to(ROOT)}")
+        return 1
+
+    # GOLD AND GATE COPIES
+    folder = (ROOT / args.build / args.id).resolve()
+    shutil.rmtree(folder, ignore_errors=True)
+    make_tree(folder / "gold", args.revision)
+    make_tree(folder / "gate", args.revision)
+    if apply(row, folder / "gate") is None:
+        print(f"prove: {args.id} line gone")
+        return 1
+
+    # Any exit but 0, an undecided partition included, is no proof.
+    result = subprocess.run(["eqy", "-f", str(script), "-d", "work"], cwd=folder)
+    print(f"prove: {args.id} {'equivalent' if result.returncode == 0 else 'not proved'}")
+    return result.returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())
