@@ -58,28 +58,28 @@ module sbm_page_policy
   endfunction
 
   // ENTRY CLASSES
-  // Forwarded reads never touch the DRAM, so they neither hold a page nor wait for one.
+  // Forwarded reads never touch the DRAM, so they neither hold a page nor wait for one. A queued
+  // hit still counts toward the page match while it waits on a write, and stops counting once it
+  // has issued, because it stays in the view for one cycle after its pick.
   entry_mask_t rq_hit;
   entry_mask_t wq_hit;
+  entry_mask_t rq_queued_hit;
+  entry_mask_t wq_queued_hit;
   entry_mask_t rq_conflict;
   entry_mask_t wq_conflict;
   entry_mask_t rq_at_limit;
   entry_mask_t wq_at_limit;
-  entry_mask_t rq_near_limit;
-  entry_mask_t wq_near_limit;
-  logic [BYPASS_W-1:0] limit_minus_one;
-
-  assign limit_minus_one = cfg.bypass_limit - BYPASS_W'(1);
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_class
     assign rq_hit[i]        = rq_view[i].ready && rq_view[i].hit && !rq_view[i].fwd;
     assign wq_hit[i]        = wq_view[i].ready && wq_view[i].hit;
+    assign rq_queued_hit[i] = rq_view[i].valid && !rq_view[i].issued && rq_view[i].hit &&
+        !rq_view[i].fwd;
+    assign wq_queued_hit[i] = wq_view[i].valid && !wq_view[i].issued && wq_view[i].hit;
     assign rq_conflict[i]   = rq_view[i].ready && !rq_view[i].hit && !rq_view[i].fwd;
     assign wq_conflict[i]   = wq_view[i].ready && !wq_view[i].hit;
     assign rq_at_limit[i]   = rq_view[i].bypass >= cfg.bypass_limit;
     assign wq_at_limit[i]   = wq_view[i].bypass >= cfg.bypass_limit;
-    assign rq_near_limit[i] = rq_view[i].bypass >= limit_minus_one;
-    assign wq_near_limit[i] = wq_view[i].bypass >= limit_minus_one;
   end
 
   // BANK DECODE
@@ -113,20 +113,29 @@ module sbm_page_policy
   // BANK-LIMIT BLOCKING
   // A hit is blocked when an older entry of its bank waits for another row and has reached the
   // limit, or waits at all on a refresh-urgent bank. The scheduler drops a blocked pick after its
-  // search, so these prefixes run beside the search instead of in front of it.
-  entry_mask_t [NUM_BANKS-1:0] stopper;
-  entry_mask_t [NUM_BANKS-1:0] stopped;  // an older stopper of the bank is queued
+  // search, so these prefixes run beside the search instead of in front of it. The refresh flags
+  // arrive late, so they are applied after the prefixes and not folded into them.
+  entry_mask_t [NUM_BANKS-1:0] limit_stopped;  // an older waiting entry at the limit is queued
+  entry_mask_t [NUM_BANKS-1:0] waiting_before;  // an older waiting entry is queued
+  entry_mask_t [NUM_BANKS-1:0] stopped;
   bank_mask_t                  open_hit;
   bank_mask_t                  cur_waiting;
-  bank_mask_t                  limited_q;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stop
     entry_mask_t waiting;
+    entry_mask_t bank_hits;
+    logic        open_hit_limit;
+    logic        open_hit_urgent;
 
     assign waiting = cur_conflict & cur_in_bank[b];
-    assign stopper[b] = waiting & (cur_at_limit | {QUEUE_DEPTH{refresh_urgent[b]}});
-    assign stopped[b] = prefix_or(stopper[b]) << 1;
-    assign open_hit[b] = |(cur_hit & cur_in_bank[b] & ~stopped[b]);
+    assign bank_hits = cur_hit & cur_in_bank[b];
+    assign limit_stopped[b] = prefix_or(waiting & cur_at_limit) << 1;
+    assign waiting_before[b] = prefix_or(waiting) << 1;
+    assign stopped[b] = limit_stopped[b] | (waiting_before[b] & {QUEUE_DEPTH{refresh_urgent[b]}});
+
+    assign open_hit_limit = |(bank_hits & ~limit_stopped[b]);
+    assign open_hit_urgent = |(bank_hits & ~limit_stopped[b] & ~waiting_before[b]);
+    assign open_hit[b] = refresh_urgent[b] ? open_hit_urgent : open_hit_limit;
     assign cur_waiting[b] = |waiting;
   end
 
@@ -158,8 +167,8 @@ module sbm_page_policy
   bank_mask_t                 wr_hit_q;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_tally
-    assign rd_tally[b]     = tally(rq_hit & rq_in_bank[b]);
-    assign wr_tally[b]     = tally(wq_hit & wq_in_bank[b]);
+    assign rd_tally[b]     = tally(rq_queued_hit & rq_in_bank[b]);
+    assign wr_tally[b]     = tally(wq_queued_hit & wq_in_bank[b]);
     assign bank_tally[b]   = tally_merge(rd_tally[b], wr_tally[b]);
     assign rd_hit_bank[b]  = rd_tally[b][0];
     assign wr_hit_bank[b]  = wr_tally[b][0];
@@ -188,23 +197,29 @@ module sbm_page_policy
   assign policy_bank_hit = rd_hit_q | wr_hit_q;
 
   // AUTO-PRECHARGE
-  // Open mode never sets the bit. A limited or refresh-urgent bank is closed there by a PRE.
+  // Open mode never sets the bit. A limited or refresh-urgent bank is closed there by a PRE. The
+  // bit is formed for every bank first, so only a bank select follows the late picks.
+  bank_mask_t limited;
+  bank_mask_t ap_by_bank;
+
   always_comb begin
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      bank_t b;
-      logic  forced;
-      logic  incoming_hit;
-      b = sched_col_pick[s].bank;
-      forced = limited_q[b] || refresh_urgent[b];
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic forced;
+      logic incoming_hit;
+      forced = limited[b] || refresh_urgent[b];
       incoming_hit = sched_dir_write ? rd_hit_q[b] : wr_hit_q[b];
       case (cfg.policy_mode)
         POLICY_ADAPTIVE: begin
-          policy_col_ap[s] = forced || !page_match_q[b] || (sched_switch_last && !incoming_hit);
+          ap_by_bank[b] = forced || !page_match_q[b] || (sched_switch_last && !incoming_hit);
         end
-        POLICY_OPEN: policy_col_ap[s] = 1'b0;
-        default: policy_col_ap[s] = 1'b1;
+        POLICY_OPEN: ap_by_bank[b] = 1'b0;
+        default: ap_by_bank[b] = 1'b1;
       endcase
     end
+  end
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_ap
+    assign policy_col_ap[s] = ap_by_bank[sched_col_pick[s].bank];
   end
 
   // HIT BROADCASTS
@@ -266,54 +281,45 @@ module sbm_page_policy
   assign policy_wq_bypass_inc = wq_passed[0] | wq_passed[1];
 
   // LIMITED BANKS
-  // The flags take this cycle's increments and picks, so they match the view of the next cycle.
-  entry_mask_t rq_picked;
-  entry_mask_t wq_picked;
-  entry_mask_t rq_limiting;
-  entry_mask_t wq_limiting;
-  bank_mask_t  limited_d;
+  // The flags are read from the registered view against the limit of the previous cycle. That
+  // gives the same flags as the previous cycle's picks and increments would predict, because a
+  // picked entry shows as issued, and an entry that was waiting on a write has no bypasses while
+  // the limit is at least one. The late picks are thus kept off these paths.
+  logic        [BYPASS_W-1:0] limit_q;
+  entry_mask_t                rq_limiting;
+  entry_mask_t                wq_limiting;
+  bank_mask_t                 limited_q;
 
-  always_comb begin
-    rq_picked = '0;
-    wq_picked = '0;
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      if (sched_col_pick[s].valid) begin
-        if (sched_col_pick[s].write) wq_picked[sched_col_pick[s].idx] = 1'b1;
-        else rq_picked[sched_col_pick[s].idx] = 1'b1;
-      end
-    end
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_limiting
+    assign rq_limiting[i] = rq_view[i].ready && !rq_view[i].fwd && rq_view[i].bypass >= limit_q;
+    assign wq_limiting[i] = wq_view[i].ready && wq_view[i].bypass >= limit_q;
+  end
 
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      rq_limiting[i] = rq_view[i].ready && !rq_view[i].fwd && !rq_picked[i] &&
-          (rq_at_limit[i] || (policy_rq_bypass_inc[i] && rq_near_limit[i]));
-      wq_limiting[i] = wq_view[i].ready && !wq_picked[i] &&
-          (wq_at_limit[i] || (policy_wq_bypass_inc[i] && wq_near_limit[i]));
-    end
-
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      limited_d[b] = |(rq_limiting & rq_in_bank[b]) || |(wq_limiting & wq_in_bank[b]);
-    end
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_limited
+    assign limited[b] = |(rq_limiting & rq_in_bank[b]) || |(wq_limiting & wq_in_bank[b]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      limit_q   <= BYPASS_LIMIT_DEFAULT;
       limited_q <= '0;
     end else begin
-      limited_q <= limited_d;
+      limit_q   <= cfg.bypass_limit;
+      limited_q <= limited;
     end
   end
 
   // EVENTS
   // Both counters count cycles, so two bypassing columns or two newly limited banks in one cycle
-  // are one event.
+  // are one event. The counters register their inputs, so the disable event leaves unregistered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      policy_bypass_event  <= 1'b0;
-      policy_disable_event <= 1'b0;
+      policy_bypass_event <= 1'b0;
     end else begin
-      policy_bypass_event  <= |pick_bypasses;
-      policy_disable_event <= |(limited_d & ~limited_q);
+      policy_bypass_event <= |pick_bypasses;
     end
   end
+
+  assign policy_disable_event = |(limited & ~limited_q);
 
 endmodule

@@ -158,6 +158,7 @@ package sbm_pkg;
   typedef struct packed {
     logic valid;
     logic ready;  // valid, not issued and not waiting on a write
+    logic issued;  // picked in the previous cycle, pops at the end of this one
     logic hit;
     logic fwd;  // read served from the write buffer
     logic [PORT_W-1:0] port;

@@ -433,6 +433,7 @@ module sbm_reorder_cam
     assign cam_view[i] = '{
             valid: valid_q[i],
             ready: ready_q[i],
+            issued: issued[i],
             hit: hit_q[i],
             fwd: 1'b0,
             port: data_q[i].port,

@@ -50,6 +50,11 @@ module sbm_page_policy_chk
     return entry.ready && (write || !entry.fwd);
   endfunction
 
+  // Page matches count every queued hit, also one that waits on a write, but not one that issued.
+  function automatic logic queued_hit(input q_view_t entry, input logic write);
+    return entry.valid && !entry.issued && entry.hit && (write || !entry.fwd);
+  endfunction
+
   // Bypasses
   always_comb begin
     ref_rq_inc = '0;
@@ -71,9 +76,12 @@ module sbm_page_policy_chk
   end
 
   // Blocking and precharge wishes of the current direction
-  bank_mask_t ref_stop;
-  bank_mask_t ref_unblocked_hit;
-  bank_mask_t ref_waiting;
+  // The bank field of an empty position has no reset value, so it is read only behind the valid
+  // bit, and the blocked flag of an empty position is not compared.
+  bank_mask_t                   ref_stop;
+  bank_mask_t                   ref_unblocked_hit;
+  bank_mask_t                   ref_waiting;
+  logic       [QUEUE_DEPTH-1:0] cur_valid;
 
   always_comb begin
     ref_stop = '0;
@@ -82,7 +90,8 @@ module sbm_page_policy_chk
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       q_view_t entry;
       entry = sched_dir_write ? wq_view[i] : rq_view[i];
-      ref_blocked[i] = ref_stop[entry.bank] && (sched_dir_write || !entry.fwd);
+      cur_valid[i] = entry.valid;
+      ref_blocked[i] = entry.valid && ref_stop[entry.bank] && (sched_dir_write || !entry.fwd);
       if (takes_page(entry, sched_dir_write)) begin
         if (entry.hit) begin
           if (!ref_stop[entry.bank]) ref_unblocked_hit[entry.bank] = 1'b1;
@@ -119,25 +128,21 @@ module sbm_page_policy_chk
     ref_wr_hit_d = '0;
     ref_limited_d = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (takes_page(rq_view[i], 1'b0)) begin
-        if (rq_view[i].hit) begin
-          ref_rd_hit_d[rq_view[i].bank] = 1'b1;
-          if (!ref_rd_picked[i]) ref_hits[rq_view[i].bank] = ref_hits[rq_view[i].bank] + 1'b1;
-        end
-        if (!ref_rd_picked[i] &&
-            32'(rq_view[i].bypass) + 32'(ref_rq_inc[i]) >= 32'(cfg.bypass_limit)) begin
-          ref_limited_d[rq_view[i].bank] = 1'b1;
-        end
+      if (queued_hit(rq_view[i], 1'b0)) begin
+        ref_rd_hit_d[rq_view[i].bank] = 1'b1;
+        if (!ref_rd_picked[i]) ref_hits[rq_view[i].bank] = ref_hits[rq_view[i].bank] + 1'b1;
       end
-      if (takes_page(wq_view[i], 1'b1)) begin
-        if (wq_view[i].hit) begin
-          ref_wr_hit_d[wq_view[i].bank] = 1'b1;
-          if (!ref_wr_picked[i]) ref_hits[wq_view[i].bank] = ref_hits[wq_view[i].bank] + 1'b1;
-        end
-        if (!ref_wr_picked[i] &&
-            32'(wq_view[i].bypass) + 32'(ref_wq_inc[i]) >= 32'(cfg.bypass_limit)) begin
-          ref_limited_d[wq_view[i].bank] = 1'b1;
-        end
+      if (queued_hit(wq_view[i], 1'b1)) begin
+        ref_wr_hit_d[wq_view[i].bank] = 1'b1;
+        if (!ref_wr_picked[i]) ref_hits[wq_view[i].bank] = ref_hits[wq_view[i].bank] + 1'b1;
+      end
+      if (takes_page(rq_view[i], 1'b0) && !ref_rd_picked[i] &&
+          32'(rq_view[i].bypass) + 32'(ref_rq_inc[i]) >= 32'(cfg.bypass_limit)) begin
+        ref_limited_d[rq_view[i].bank] = 1'b1;
+      end
+      if (takes_page(wq_view[i], 1'b1) && !ref_wr_picked[i] &&
+          32'(wq_view[i].bypass) + 32'(ref_wq_inc[i]) >= 32'(cfg.bypass_limit)) begin
+        ref_limited_d[wq_view[i].bank] = 1'b1;
       end
     end
     for (int b = 0; b < NUM_BANKS; b++) ref_match_d[b] = 32'(ref_hits[b]) >= 2;
@@ -184,8 +189,9 @@ module sbm_page_policy_chk
   else $error("page policy: bypass increments differ from the reference");
 
   a_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) policy_blocked == ref_blocked)
-  else $error("page policy: blocked entries %h, reference %h", policy_blocked, ref_blocked);
+  assert property (@(posedge clk) disable iff (!rst_n) (policy_blocked & cur_valid) == ref_blocked)
+  else $error("page policy: blocked entries %h, reference %h", policy_blocked & cur_valid,
+              ref_blocked);
 
   a_pre_want :
   assert property (@(posedge clk) disable iff (!rst_n) policy_pre_want == ref_pre_want)

@@ -53,7 +53,7 @@ module sbm_read_queue_chk
         picked_q     <= '0;
       end else begin
         pick_valid_q <= sched_pick[k].valid;
-        picked_q     <= rq_view[sched_pick[k].idx];
+        if (sched_pick[k].valid) picked_q <= rq_view[sched_pick[k].idx];
       end
     end
 

@@ -569,6 +569,8 @@ module tb_queues;
         check(rq_view[i].fwd == reads[id].fwd, $sformatf("read %0d forward flag", id));
         check(rq_view[i].ready == read_ready(id), $sformatf(
               "read %0d ready %0d, expected %0d", id, rq_view[i].ready, read_ready(id)));
+        check(rq_view[i].issued == !read_unissued_at(id, cycle), $sformatf(
+              "read %0d issued flag", id));
       end else begin
         check(!rq_view[i].valid, $sformatf("read queue position %0d valid", i));
       end
@@ -579,6 +581,9 @@ module tb_queues;
               ) == writes[id].block && 32'(wq_view[i].port) == writes[id].port, $sformatf(
               "write queue position %0d does not hold write %0d", i, id));
         check(wq_view[i].ready == write_ready(id), $sformatf("write %0d ready", id));
+        check(wq_view[i].issued == !write_unissued_at(id, cycle), $sformatf(
+              "write %0d issued flag", id));
+        check(!wq_view[i].fwd, $sformatf("write %0d shows a forward flag", id));
       end else begin
         check(!wq_view[i].valid, $sformatf("write queue position %0d valid", i));
       end

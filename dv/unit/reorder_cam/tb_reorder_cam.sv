@@ -339,6 +339,8 @@ module tb_reorder_cam;
         check(cam_view[i].valid, $sformatf("entry %0d not valid", i));
         check(cam_view[i].ready == entry_ready(model[i]), $sformatf("entry %0d ready", i));
         check(cam_issued[i] == (model[i].picked_by >= 0), $sformatf("entry %0d issued", i));
+        check(cam_view[i].issued == (model[i].picked_by >= 0), $sformatf(
+              "entry %0d issued flag in the view", i));
         check(cam_view[i].hit == model[i].hit, $sformatf("entry %0d hit", i));
         check(32'(cam_view[i].bypass) == model[i].bypass, $sformatf(
               "entry %0d bypass %0d, model %0d", i, cam_view[i].bypass, model[i].bypass));
@@ -349,8 +351,13 @@ module tb_reorder_cam;
               && cam_aux[i] == model[i].aux && 32'(cam_ptr[i]) == model[i].ptr,
             $sformatf("entry %0d fields", i));
       end else begin
-        check(!cam_view[i].valid, $sformatf("entry %0d valid past the end", i));
+        check(!cam_view[i].valid && !cam_view[i].ready && !cam_view[i].issued && !cam_view[i].hit,
+              $sformatf("entry %0d valid, ready, issued or hit past the end", i));
       end
+
+      // The CAM keeps no forward flag. A read queue sets it from aux bit 0, and a write queue
+      // passes the view on as it is, so every position shows none.
+      check(!cam_view[i].fwd, $sformatf("entry %0d shows a forward flag", i));
     end
   endtask
 
