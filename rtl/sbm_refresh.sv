@@ -23,13 +23,6 @@ module sbm_refresh
 
   localparam debt_t DEBT_MAX = debt_t'((1 << (DEBT_W - 1)) - 1);
 
-  function automatic bank_t first_bank(input bank_mask_t mask);
-    first_bank = '0;
-    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
-      if (mask[b]) first_bank = bank_t'(b);
-    end
-  endfunction
-
   // Nothing runs between reset and the first restart, because the DRAM is not initialized yet.
   // The stop input only blocks issue: in power-down the debt keeps counting so that urgency can
   // wake the channel, and after self-refresh the restart clears whatever was counted.
@@ -62,128 +55,199 @@ module sbm_refresh
   end
 
   // DEBT
+  // The refresh pick arrives late in the cycle, so every next value below is formed both as if
+  // a refresh issues this cycle and as if not, from registers only, and the pick selects last.
   logic  issued;
   debt_t debt_q;
   debt_t debt_d;
+  debt_t debt_if_issued;
+  debt_t debt_if_not;
 
   assign issued = sched_row_cmd.cmd == ROW_REFPB || sched_row_cmd.cmd == ROW_REFAB;
 
   always_comb begin
-    debt_d = debt_q;
+    debt_if_issued = tick ? debt_q : debt_q - debt_t'(1);
+    debt_if_not = (tick && debt_q != DEBT_MAX) ? debt_q + debt_t'(1) : debt_q;
+  end
+
+  always_comb begin
     if (restart) begin
       debt_d = '0;
+    end else if (issued) begin
+      debt_d = debt_if_issued;
     end else begin
-      case ({
-        tick, issued
-      })
-        2'b10:   debt_d = (debt_q == DEBT_MAX) ? debt_q : debt_q + debt_t'(1);
-        2'b01:   debt_d = debt_q - debt_t'(1);
-        default: debt_d = debt_q;
-      endcase
+      debt_d = debt_if_not;
     end
   end
 
   // ROUND OF PER-BANK REFRESHES
-  bank_mask_t refreshed;
+  // A REFPB always names the current target, so the refreshed bank is the target mask.
   bank_mask_t done_q;
   bank_mask_t done_d;
+  bank_mask_t done_if_issued;
+  bank_mask_t target_mask_q;
+  logic       refpb_issued;
 
   function automatic bank_mask_t round_left(input bank_mask_t done);
     return &done ? '0 : done;
   endfunction
 
-  assign refreshed = (sched_row_cmd.cmd == ROW_REFPB) ? bank_mask_t'(1) << sched_row_cmd.bank : '0;
-  assign done_d    = restart ? '0 : round_left(done_q | refreshed);
-
-  // TARGET BANK
-  // Prefer banks of the round with no queued hits. An urgent target is held until it is
-  // refreshed, so that the bank it disables can drain and close. The next target is chosen
-  // both as if the current one were refreshed this cycle and as if not, because the refresh
-  // pick arrives late. A REFPB always names the current target.
-  logic  urgent_q;
-  bank_t target_q;
-  bank_t target_d;
-  bank_t target_after;
-  bank_t target_stay;
-  bank_t target_fresh;
-
-  function automatic bank_t choose_bank(input bank_mask_t done, input bank_mask_t hit);
-    bank_mask_t quiet;
-    quiet = ~done & ~hit;
-    return (quiet != '0) ? first_bank(quiet) : first_bank(~done);
-  endfunction
-
-  assign target_after = choose_bank(
-      round_left(done_q | (bank_mask_t'(1) << target_q)), policy_bank_hit
-  );
-  assign target_stay = choose_bank(done_q, policy_bank_hit);
-  assign target_fresh = choose_bank('0, policy_bank_hit);
+  assign refpb_issued   = sched_row_cmd.cmd == ROW_REFPB;
+  assign done_if_issued = round_left(done_q | target_mask_q);
 
   always_comb begin
     if (restart) begin
-      target_d = target_fresh;
-    end else if (issued) begin
-      target_d = target_after;
-    end else if (urgent_q) begin
-      target_d = target_q;
+      done_d = '0;
+    end else if (refpb_issued) begin
+      done_d = done_if_issued;
     end else begin
-      target_d = target_stay;
+      done_d = done_q;
     end
   end
+
+  // TARGET BANK
+  // Prefer banks of the round with no queued hits. An urgent target is held until it is
+  // refreshed, so that the bank it disables can drain and close. The target is kept both as a
+  // bank number and as a one-hot mask, decoded before the late select.
+  logic       urgent_q;
+  bank_t      target_q;
+  bank_t      target_d;
+  bank_mask_t target_mask_d;
+  bank_mask_t mask_after;
+  bank_mask_t mask_stay;
+  bank_mask_t mask_fresh;
+
+  function automatic bank_mask_t lowest_bank(input bank_mask_t mask);
+    return mask & (~mask + bank_mask_t'(1));
+  endfunction
+
+  function automatic bank_mask_t choose_mask(input bank_mask_t done, input bank_mask_t hit);
+    bank_mask_t quiet;
+    quiet = ~done & ~hit;
+    return (quiet != '0) ? lowest_bank(quiet) : lowest_bank(~done);
+  endfunction
+
+  function automatic bank_t mask_bank(input bank_mask_t mask);
+    bank_t bank;
+    bank = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (mask[b]) bank |= bank_t'(b);
+    end
+    return bank;
+  endfunction
+
+  assign mask_after = choose_mask(done_if_issued, policy_bank_hit);
+  assign mask_stay  = choose_mask(done_q, policy_bank_hit);
+  assign mask_fresh = choose_mask('0, policy_bank_hit);
+
+  always_comb begin
+    if (restart) begin
+      target_mask_d = mask_fresh;
+    end else if (issued) begin
+      target_mask_d = mask_after;
+    end else if (urgent_q) begin
+      target_mask_d = target_mask_q;
+    end else begin
+      target_mask_d = mask_stay;
+    end
+  end
+
+  assign target_d = mask_bank(target_mask_d);
 
   // REQUEST
   // Below the urgent level a due refresh waits while every bank left in the round holds queued
   // hits (in all-bank mode, while any request is queued).
   debt_t pullin_floor;
   debt_t urgent_level;
-  logic  pull_in;
-  logic  owed;
-  logic  urgent_d;
-  logic  quiet_left;
-  logic  postpone;
 
   assign pullin_floor = -debt_t'(cfg.ref_pullin_limit);
   assign urgent_level = (cfg.ref_postpone_limit > REF_DEBT_W'(2)) ?
       debt_t'(cfg.ref_postpone_limit) - debt_t'(1) : debt_t'(1);
-  assign owed         = debt_d > debt_t'(0);
-  assign pull_in      = sched_idle && !owed && debt_d > pullin_floor;
-  assign urgent_d     = owed && debt_d >= urgent_level;
-  assign quiet_left   = (~done_d & ~policy_bank_hit) != '0;
-  assign postpone     = cfg.ref_all_bank ? !sched_idle : !quiet_left;
 
-  logic req_valid_q;
+  // Request valid and urgency for a given next debt and round
+  function automatic logic [1:0] request(
+      input debt_t debt, input bank_mask_t done, input bank_mask_t hit, input logic idle,
+      input logic all_bank, input debt_t level, input debt_t floor);
+    logic owed;
+    logic urgent;
+    logic postpone;
+    logic pull_in;
+    owed = debt > debt_t'(0);
+    urgent = owed && debt >= level;
+    postpone = all_bank ? !idle : (~done & ~hit) == '0;
+    pull_in = idle && !owed && debt > floor;
+    return {(owed && (urgent || !postpone)) || pull_in, urgent};
+  endfunction
+
+  logic       [1:0] request_if_issued;
+  logic       [1:0] request_if_not;
+  logic       [1:0] request_restart;
+  logic             req_valid_d;
+  logic             urgent_d;
+  bank_mask_t       urgent_mask_d;
+
+  assign request_if_issued = request(
+      debt_if_issued,
+      done_if_issued,
+      policy_bank_hit,
+      sched_idle,
+      cfg.ref_all_bank,
+      urgent_level,
+      pullin_floor
+  );
+  assign request_if_not = request(
+      debt_if_not, done_q, policy_bank_hit, sched_idle, cfg.ref_all_bank, urgent_level, pullin_floor
+  );
+  assign request_restart = request(
+      '0, '0, policy_bank_hit, sched_idle, cfg.ref_all_bank, urgent_level, pullin_floor
+  );
+
+  always_comb begin
+    if (restart) begin
+      {req_valid_d, urgent_d} = request_restart;
+    end else if (issued) begin
+      {req_valid_d, urgent_d} = request_if_issued;
+    end else begin
+      {req_valid_d, urgent_d} = request_if_not;
+    end
+    urgent_mask_d = '0;
+    if (urgent_d) urgent_mask_d = cfg.ref_all_bank ? '1 : target_mask_d;
+  end
+
+  // REGISTERS
+  logic       req_valid_q;
+  bank_mask_t urgent_mask_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_q     <= 1'b0;
-      remaining_q <= '0;
-      debt_q      <= '0;
-      done_q      <= '0;
-      target_q    <= '0;
-      urgent_q    <= 1'b0;
-      req_valid_q <= 1'b0;
+      armed_q       <= 1'b0;
+      remaining_q   <= '0;
+      debt_q        <= '0;
+      done_q        <= '0;
+      target_q      <= '0;
+      target_mask_q <= bank_mask_t'(1);
+      urgent_q      <= 1'b0;
+      urgent_mask_q <= '0;
+      req_valid_q   <= 1'b0;
     end else begin
-      armed_q     <= armed_q || restart;
-      remaining_q <= remaining_d;
-      debt_q      <= debt_d;
-      done_q      <= done_d;
-      target_q    <= target_d;
-      urgent_q    <= urgent_d;
-      req_valid_q <= (owed && (urgent_d || !postpone)) || pull_in;
+      armed_q       <= armed_q || restart;
+      remaining_q   <= remaining_d;
+      debt_q        <= debt_d;
+      done_q        <= done_d;
+      target_q      <= target_d;
+      target_mask_q <= target_mask_d;
+      urgent_q      <= urgent_d;
+      urgent_mask_q <= urgent_mask_d;
+      req_valid_q   <= req_valid_d;
     end
   end
 
+  // OUTPUTS
   // The stop input gates the registered request at once, so no refresh is picked after it rises.
   assign refresh_req.valid    = req_valid_q && running;
   assign refresh_req.all_bank = cfg.ref_all_bank;
   assign refresh_req.bank     = target_q;
   assign refresh_due          = urgent_q && armed_q;
-
-  always_comb begin
-    refresh_urgent = '0;
-    if (urgent_q && running) begin
-      refresh_urgent = cfg.ref_all_bank ? '1 : bank_mask_t'(1) << target_q;
-    end
-  end
+  assign refresh_urgent       = running ? urgent_mask_q : '0;
 
 endmodule

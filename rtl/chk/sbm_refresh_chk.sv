@@ -16,6 +16,7 @@ module sbm_refresh_chk
     input logic                     refresh_due,
     input logic signed [DEBT_W-1:0] debt_q,
     input bank_mask_t               done_q,
+    input bank_mask_t               target_mask_q,
     input logic                     running
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -55,6 +56,9 @@ module sbm_refresh_chk
       refresh_urgent != '0 && !refresh_req.all_bank |-> $onehot(
       refresh_urgent
   ) && refresh_urgent[refresh_req.bank]);
+  target_mask_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot(target_mask_q) && target_mask_q[refresh_req.bank]);
   stopped_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !running |-> !refresh_req.valid && refresh_urgent == '0);
@@ -74,6 +78,7 @@ bind sbm_refresh sbm_refresh_chk u_sbm_refresh_chk (
     .refresh_due   (refresh_due),
     .debt_q        (debt_q),
     .done_q        (done_q),
+    .target_mask_q (target_mask_q),
     .running       (running)
 );
 /* verilator lint_on SYNCASYNCNET */
