@@ -276,6 +276,11 @@ module tb_init_power;
   endtask
 
   // HELPERS
+  // CK from an entry command to the earliest exit command, both on phase 0
+  function automatic int exit_spacing_ck(input int cke);
+    return 4 * ((cke + 3) / 4);
+  endfunction
+
   task automatic idle(input int cycles);
     repeat (cycles) @(negedge clk);
   endtask
@@ -379,6 +384,7 @@ module tb_init_power;
     int start_cycle;
     int complete_cycle;
     int bound_ck;
+    int entry_cycle;
     int index;
     int expected_cmds;
     int release_cycle;
@@ -411,11 +417,15 @@ module tb_init_power;
 
     // expected commands and their earliest CK
     bound_ck = cke_rise_ck + int'(cfg.timing.xs);
+    entry_cycle = cke_rise_ck / 4;
     index = 0;
     expected_cmds = 0;
     for (int e = 0; e < INIT_ENTRIES; e++) begin
       int entry_ck;
       entry_ck = -1;
+      // Entries, NOPs included, take one cycle each, and an entry starts in the first such
+      // cycle whose phase 0 is at or after its bound.
+      entry_cycle = (entry_cycle + 1 > (bound_ck + 3) / 4) ? entry_cycle + 1 : (bound_ck + 3) / 4;
       if (init_table[e].cmd != ROW_NOP) begin
         for (int c = 0; c < NUM_PC; c++) begin
           if (init_table[e].pc_mask[c]) begin
@@ -430,6 +440,9 @@ module tb_init_power;
                     $sformatf("entry %0d: bank or opcode wrong", e));
               check(got.ck >= bound_ck,
                     $sformatf("entry %0d at CK %0d, earliest %0d", e, got.ck, bound_ck));
+              check(got.ck / 4 == entry_cycle,
+                    $sformatf("entry %0d in cycle %0d, expected %0d (bound CK %0d)", e,
+                              got.ck / 4, entry_cycle, bound_ck));
               if (entry_ck < 0) entry_ck = got.ck;
               check(got.ck / 4 == entry_ck / 4, $sformatf("entry %0d split over cycles", e));
             end
@@ -668,6 +681,54 @@ module tb_init_power;
     check(!pwr_arb_hold && !sr_active, "arbiters held after self-refresh");
   endtask
 
+  // EXIT SPACING
+  // The wake-up or the SR_REQ clear is given in the cycle the sequencer puts out the entry
+  // command, so the exit must land exactly in the first cycle that tCKE allows.
+  task automatic test_exit_at_tcke(input bit self_refresh, input int cke);
+    int waited;
+
+    cfg.timing.cke = 8'(cke);
+    pde_count = 0;
+    pdx_count = 0;
+    sre_count = 0;
+    srx_count = 0;
+    if (self_refresh) cfg.sr_request = 1'b1;
+    else begin
+      cfg.pd_enable = 1'b1;
+      cfg.pd_idle_cycles = 16'd4;
+    end
+
+    waited = 0;
+    while (pwr_row_cmd[0].cmd != (self_refresh ? ROW_SRE : ROW_PDE) && waited < 300) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 300, $sformatf("no %s for the exit spacing test", self_refresh ? "SRE" : "PDE"));
+    if (self_refresh) cfg.sr_request = 1'b0;
+    else port_active[$urandom_range(0, 3)] = 1'b1;
+
+    waited = 0;
+    while ((self_refresh ? srx_count : pdx_count) == 0 && waited < 40) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (self_refresh) begin
+      check(srx_count == 1 && last_srx_ck - last_sre_ck == exit_spacing_ck(cke),
+            $sformatf("SRX %0d CK after SRE, expected %0d (tCKE %0d)", last_srx_ck - last_sre_ck,
+                      exit_spacing_ck(cke), cke));
+      wait_for("release after SRX", 400, WATCH_RELEASE);
+    end else begin
+      check(pdx_count == 1 && last_pdx_ck - last_pde_ck == exit_spacing_ck(cke),
+            $sformatf("PDX %0d CK after PDE, expected %0d (tCKE %0d)", last_pdx_ck - last_pde_ck,
+                      exit_spacing_ck(cke), cke));
+      port_active = '0;
+      cfg.pd_enable = 1'b0;
+      wait_for("release after PDX", 40, WATCH_RELEASE);
+    end
+    cfg.timing.cke = TIMING_DEFAULT.cke;
+    idle(10);
+  endtask
+
   // SELF-REFRESH
   task automatic test_self_refresh(input bit clear_early);
     int request_cycle;
@@ -710,6 +771,11 @@ module tb_init_power;
       waited++;
     end
     check(srx_count == 1, "no SRX after SR_REQ cleared");
+    if (clear_early) begin
+      check(last_srx_ck - last_sre_ck == exit_spacing_ck(int'(cfg.timing.cke)),
+            $sformatf("SRX %0d CK after SRE with SR_REQ already clear, expected %0d",
+                      last_srx_ck - last_sre_ck, exit_spacing_ck(int'(cfg.timing.cke))));
+    end
     waited = 0;
     while (!pwr_pc_ctrl.refresh_restart && waited < 400) begin
       check(pwr_arb_hold && pwr_pc_ctrl.hold, "released before the refresh restart");
@@ -728,6 +794,8 @@ module tb_init_power;
   endtask
 
   // TESTS
+  localparam int EXIT_CKE[8] = '{1, 3, 4, 5, 8, 9, 12, 60};
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -758,6 +826,13 @@ module tb_init_power;
     // self-refresh, and a request cleared during the drain
     test_self_refresh(1'b0);
     test_self_refresh(1'b1);
+
+    // exits at exactly tCKE, rounded up to a cycle
+    foreach (EXIT_CKE[i]) begin
+      test_exit_at_tcke(1'b0, EXIT_CKE[i]);
+      test_exit_at_tcke(1'b1, EXIT_CKE[i]);
+    end
+    for (int run = 0; run < 4; run++) test_exit_at_tcke(run % 2 == 1, $urandom_range(1, 80));
 
     // SR_REQ set before the start takes effect after INIT_DONE
     phy_delay = 25;
