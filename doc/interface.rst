@@ -726,6 +726,10 @@ and PRE and the refresh follow as soon as tRTP, tWR and tRP allow. While both qu
 pseudo-channel are empty, refresh is pulled in ahead of time until the debt reaches
 -REFRESH.PULLIN_LIMIT. A refresh of a bank clears that bank's hits.
 
+The controller places a refresh of a bank no earlier than tRC after that bank's last ACT, as it
+would an ACT. This is stricter than the DRAM rules above and can only be seen when tRC exceeds
+tRAS + tRP, so the DRAM model does not check it.
+
 The DRAM model checks, at every CK from T0 on, that the debt is at most POSTPONE_LIMIT and at least
 -PULLIN_LIMIT - 1, that each round refreshes every bank once, and in all-bank mode that the two
 pseudo-channels refresh in the same cycle. No refresh is issued and the debt is not counted between
