@@ -55,6 +55,12 @@ module sbm_axi_port_chk
     input logic       [NUM_PC*RBUF_SLOTS-1:0]                  filled_q,
     input logic                                                rsv,
     input logic       [ PC_W+RBUF_SLOT_W-1:0]                  rsv_beat,
+    input logic       [         AXI_ID_W-1:0]                  rsv_id,
+    input logic                                                rsv_busy,
+    input logic                                                pick,
+    input logic       [         AXI_ID_W-1:0]                  pick_id,
+    input logic                                                fol_valid_q,
+    input logic       [ PC_W+RBUF_SLOT_W-1:0]                  fol_q,
     input logic                                                wr_pop,
     input logic       [                  1:0]                  ax_fifo_busy,
     input logic       [                  1:0]                  split_valid,
@@ -135,6 +141,34 @@ module sbm_axi_port_chk
   a_read_reserved :
   assert property (port_rr_read_valid |-> !free_q[{port_rr_read_pc, port_rr_read_slot}])
   else $error("axi_port: return buffer read of a free slot");
+
+  a_free_slot_empty :
+  assert property ((free_q & filled_q) == '0)
+  else $error("axi_port: free return slot still marked filled");
+
+  // R CURSOR
+  // A new beat of the ID whose list the cursor has just emptied joins the cursor directly, so
+  // that ID resumes on R without waiting for the head preselect.
+  logic                picked_q;
+  logic [AXI_ID_W-1:0] last_pick_id_q;
+  logic                resume;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked_q       <= 1'b0;
+      last_pick_id_q <= '0;
+    end else if (pick) begin
+      picked_q       <= 1'b1;
+      last_pick_id_q <= pick_id;
+    end
+  end
+
+  assign resume = rsv && !rsv_busy && picked_q && (rsv_id == last_pick_id_q) && !fol_valid_q &&
+                  !pick;
+
+  a_cursor_resume :
+  assert property (resume |=> fol_valid_q && (fol_q == $past(rsv_beat)))
+  else $error("axi_port: new beat of ID %0d did not join the waiting cursor", $past(rsv_id));
 
   // A read access reaches its arbiter no earlier than four cycles after AR, and B
   // follows the grant of the last beat by at least one cycle (checked below). A read

@@ -14,8 +14,13 @@ HERE = Path(__file__).resolve().parent
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Prove a surviving mutant equal to the RTL of its unit with eqy.")
+        description="Prove a surviving mutant equal to the RTL of its unit.")
     parser.add_argument("id", help="row of the mutant table")
+    parser.add_argument("--method", choices=["eqy", "netlist"], default="eqy",
+                        help="eqy on the two RTL copies, or the faulty copy synthesized and its "
+                             "netlist checked against the unchanged RTL")
+    parser.add_argument("--module", help="module to compare (netlist method), by default the "
+                                         "file's own module")
     parser.add_argument("--build", default="build/mutants/eqy", help="folder for the copies")
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
     args = parser.parse_args()
@@ -26,7 +31,7 @@ def main():
         print(f"prove: no row {args.id}")
         return 1
     script = HERE / f"{Path(row['file']).stem}.eqy"
-    if not script.exists():
+    if args.method == "eqy" and not script.exists():
         print(f"prove: no equivalence script {script.relative_to(ROOT)}")
         return 1
 
@@ -39,8 +44,13 @@ def main():
         print(f"prove: {args.id} line gone")
         return 1
 
-    # Any exit but 0, an undecided partition included, is no proof.
-    result = subprocess.run(["eqy", "-f", str(script), "-d", "work"], cwd=folder)
+    # Any exit but 0, an undecided partition or an exhausted budget included, is no proof.
+    if args.method == "eqy":
+        result = subprocess.run(["eqy", "-f", str(script), "-d", "work"], cwd=folder)
+    else:
+        module = args.module or Path(row["file"]).stem
+        result = subprocess.run(["sh", "tools/mutant_equiv.sh", module, str(folder / "gold"),
+                                 str(folder / "gate"), str(folder / "netlist")], cwd=ROOT)
     print(f"prove: {args.id} {'equivalent' if result.returncode == 0 else 'not proved'}")
     return result.returncode
 

@@ -789,6 +789,43 @@ module tb_axi_port;
     check(r_rate > 0.95, $sformatf("R beats at %.3f per cycle", r_rate));
   endtask
 
+  // Bursts of one ID whose data is already in the buffer leave R at one beat per cycle
+  task automatic same_id_stream_phase(input logic [AXI_ID_W-1:0] id);
+    ax_item_t ax;
+    int beats;
+    int waited;
+    set_knobs(100, 100, 100, 0, 0);
+    beats = 0;
+    for (int n = 0; beats < 96; n++) begin
+      ax.id = id;
+      ax.qos = '0;
+      ax.size = 3'd5;
+      ax.burst = AXI_BURST_INCR;
+      ax.len = 8'($urandom_range(11, 0));
+      ax.addr = 32'($urandom_range(32'h3FFF_F, 0)) << 12;
+      if (n % 5 == 3) ax.addr[30] = 1'b1;  // DECERR beats are filled at reservation
+      queue_read(ax);
+      beats += int'(ax.len) + 1;
+    end
+
+    // Hold RREADY low until every beat holds its data
+    waited = 0;
+    while ((ar_queue.size() != 0 || rsv_order.size() != 0 || rd_expect.size() != 0 ||
+            fill_pending[0].size() != 0 || fill_pending[1].size() != 0) && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    r_beats = 0;
+    r_first = -1;
+    rready_pct = 100;
+    drain("same-ID stream");
+    check(r_beats == longint'(beats), $sformatf(
+          "same-ID stream returned %0d of %0d beats", r_beats, beats));
+    check(r_last - r_first + 1 == r_beats, $sformatf(
+          "same-ID stream took %0d cycles for %0d beats", r_last - r_first + 1, r_beats));
+  endtask
+
   // Reset in mid-traffic, then an access in the first cycle after reset
   task automatic reset_phase();
     ax_item_t ax;
@@ -848,6 +885,7 @@ module tb_axi_port;
     set_knobs(100, 100, 100, 0, 100);
     throughput_phase(15);
     throughput_phase(0);
+    same_id_stream_phase(AXI_ID_W'($urandom));
 
     // A random map with the bank hash
     cfg.map = random_map();
