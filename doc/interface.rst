@@ -434,6 +434,8 @@ Responses
   port's oldest burst with beats outstanding. This keeps a started burst from waiting on a slot that a
   younger burst of another ID holds. It has no effect on data and only bounds the order of bursts of
   different IDs.
+- A port sends one R beat per cycle while RREADY is high and the data of its next beat is in the
+  return buffer, also from one burst of an ID to the next.
 
 Each port holds 64 return-buffer slots per pseudo-channel. A read beat takes a slot when it is split
 and frees it when it has left on R, so a port has at most 64 read beats in flight per pseudo-channel
