@@ -781,7 +781,9 @@ Power-down
 
 With POWER.PD_ENABLE set, the channel enters power-down after POWER.PD_IDLE consecutive idle
 cycles. A cycle is idle when both pseudo-channels have empty queues and nothing in flight and no port
-holds a valid AXI request or a burst in progress. Refresh commands do not count as activity, but
+holds a valid AXI request or a burst in progress. Idle cycles are counted whether or not PD_ENABLE
+is set, so setting PD_ENABLE on a channel that has been idle for PD_IDLE cycles starts the entry at
+once. Refresh commands do not count as activity, but
 entry waits until a refresh in progress has finished. Once the idle count is reached, refresh is no
 longer pulled in. Entry holds the schedulers, closes every open page
 (PREA or PRE), waits until every bank is idle, then places PDE with ``dfi_cke`` low. STATUS.PD_ACTIVE
