@@ -32,6 +32,20 @@ module sbm_refresh
   assign running = armed_q && !pwr_pc_ctrl.refresh_stop;
   assign restart = pwr_pc_ctrl.refresh_restart;
 
+  // REFRESH MODE
+  // A local copy of REFRESH.ALL_BANK, one cycle late, keeps the register's fan-out into both
+  // pseudo-channels off the pick paths. The field only changes before init or in self-refresh,
+  // when no refresh runs.
+  logic all_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      all_bank_q <= 1'b0;
+    end else begin
+      all_bank_q <= cfg.ref_all_bank;
+    end
+  end
+
   // INTERVAL
   // One refresh is owed every interval CK. The remainder carries over, so the average rate is
   // exact for any tREFI.
@@ -40,7 +54,7 @@ module sbm_refresh
   logic [TREFI_W-1:0] remaining_d;
   logic tick;
 
-  assign interval = cfg.ref_all_bank ? cfg.timing.refi : (cfg.timing.refi >> 4);
+  assign interval = all_bank_q ? cfg.timing.refi : (cfg.timing.refi >> 4);
   assign tick = armed_q && remaining_q <= TREFI_W'(CK_PER_CYCLE);
 
   always_comb begin
@@ -191,15 +205,15 @@ module sbm_refresh
       done_if_issued,
       policy_bank_hit,
       sched_idle,
-      cfg.ref_all_bank,
+      all_bank_q,
       urgent_level,
       pullin_floor
   );
   assign request_if_not = request(
-      debt_if_not, done_q, policy_bank_hit, sched_idle, cfg.ref_all_bank, urgent_level, pullin_floor
+      debt_if_not, done_q, policy_bank_hit, sched_idle, all_bank_q, urgent_level, pullin_floor
   );
   assign request_restart = request(
-      '0, '0, policy_bank_hit, sched_idle, cfg.ref_all_bank, urgent_level, pullin_floor
+      '0, '0, policy_bank_hit, sched_idle, all_bank_q, urgent_level, pullin_floor
   );
 
   always_comb begin
@@ -211,7 +225,7 @@ module sbm_refresh
       {req_valid_d, urgent_d} = request_if_not;
     end
     urgent_mask_d = '0;
-    if (urgent_d) urgent_mask_d = cfg.ref_all_bank ? '1 : target_mask_d;
+    if (urgent_d) urgent_mask_d = all_bank_q ? '1 : target_mask_d;
   end
 
   // REGISTERS
@@ -245,7 +259,7 @@ module sbm_refresh
   // OUTPUTS
   // The stop input gates the registered request at once, so no refresh is picked after it rises.
   assign refresh_req.valid    = req_valid_q && running;
-  assign refresh_req.all_bank = cfg.ref_all_bank;
+  assign refresh_req.all_bank = all_bank_q;
   assign refresh_req.bank     = target_q;
   assign refresh_due          = urgent_q && armed_q;
   assign refresh_urgent       = running ? urgent_mask_q : '0;
