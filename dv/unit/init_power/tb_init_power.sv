@@ -611,6 +611,10 @@ module tb_init_power;
     cfg.pd_idle_cycles = 16'($urandom_range(8, 40));
     pde_count = 0;
     pdx_count = 0;
+    // Idle cycles count while PD_ENABLE is clear too, so the first gap is measured from an activity.
+    port_active[$urandom_range(0, 3)] = 1'b1;
+    idle(1);
+    port_active = '0;
     for (int burst = 0; burst < 4; burst++) begin
       idle($urandom_range(1, int'(cfg.pd_idle_cycles) - 2));
       check(!pwr_pc_ctrl.hold, "entry before PD_IDLE idle cycles");
