@@ -253,7 +253,6 @@ module sbm_page_policy
   // counts at most one bypass per cycle.
   entry_mask_t [COL_SLOTS-1:0] rq_passed;
   entry_mask_t [COL_SLOTS-1:0] wq_passed;
-  logic        [COL_SLOTS-1:0] pick_bypasses;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_pass
     entry_mask_t older;
@@ -274,7 +273,6 @@ module sbm_page_policy
     assign wr_pick = sched_col_pick[s].valid && sched_col_pick[s].write;
     assign rq_passed[s] = {QUEUE_DEPTH{rd_pick}} & older & rq_same_bank & rq_conflict;
     assign wq_passed[s] = {QUEUE_DEPTH{wr_pick}} & older & wq_same_bank & wq_conflict;
-    assign pick_bypasses[s] = |(rq_passed[s] | wq_passed[s]);
   end
 
   assign policy_rq_bypass_inc = rq_passed[0] | rq_passed[1];
@@ -311,15 +309,20 @@ module sbm_page_policy
 
   // EVENTS
   // Both counters count cycles, so two bypassing columns or two newly limited banks in one cycle
-  // are one event. The counters register their inputs, so the disable event leaves unregistered.
+  // are one event. The counters register their inputs, so both events leave unregistered. The
+  // increments are registered per entry and reduced in the next cycle, which keeps the wide OR off
+  // the pick path without moving the event.
+  entry_mask_t bypassed_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      policy_bypass_event <= 1'b0;
+      bypassed_q <= '0;
     end else begin
-      policy_bypass_event <= |pick_bypasses;
+      bypassed_q <= policy_rq_bypass_inc | policy_wq_bypass_inc;
     end
   end
 
+  assign policy_bypass_event  = |bypassed_q;
   assign policy_disable_event = |(limited & ~limited_q);
 
 endmodule
