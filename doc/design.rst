@@ -92,6 +92,13 @@ page-match flags, so the bank timing unit knows at once that the bank is closing
 kept per entry, because a single shared counter reset when the oldest request leaves cannot bound
 the count of the next-oldest request.
 
+The page-match and per-direction hit flags count every queued hit, including a read that waits on a
+write. An entry picked in the previous cycle stays in the queue view until it pops, so the view
+carries an issued bit and such entries are left out. Bypass-limited flags are read from the
+registered view against the limit of the previous cycle. That gives the same flags as predicting
+them from the previous cycle's picks and increments, and keeps the late picks off those paths. The
+bypass and disable events leave the unit unregistered, because the counters register their inputs.
+
 Scheduler
 ---------
 
