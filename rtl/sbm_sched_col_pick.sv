@@ -45,6 +45,15 @@ module sbm_sched_col_pick
   assign two_columns_ok = ccd_s <= T_W'(2);
 
   // COLUMN ELIGIBILITY
+  // The bank terms are merged per bank first, so that each entry selects one finished bit.
+  logic [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_rd_ok;
+  logic [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_wr_ok;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_ok
+    assign bank_rd_ok[b] = timing_bank_ready[b].rd_ok & {COL_SLOTS{!col_bank_block[b]}};
+    assign bank_wr_ok[b] = timing_bank_ready[b].wr_ok & {COL_SLOTS{!col_bank_block[b]}};
+  end
+
   logic [QUEUE_DEPTH-1:0]                rd_elig;
   logic [QUEUE_DEPTH-1:0]                wr_elig;
   logic [QUEUE_DEPTH-1:0][COL_SLOTS-1:0] rd_slot_ok;
@@ -58,14 +67,13 @@ module sbm_sched_col_pick
         rd_slot_ok[i] = ~wbuf_busy;
         rd_elig[i]    = rd_ready[i] && fwd_ok1;
       end else begin
-        rd_slot_ok[i] = timing_bank_ready[rq_view[i].bank].rd_ok & {COL_SLOTS{rq_view[i].hit}};
-        rd_elig[i]    = rd_ready[i] && rq_view[i].hit && !col_bank_block[rq_view[i].bank];
+        rd_slot_ok[i] = bank_rd_ok[rq_view[i].bank] & {COL_SLOTS{rq_view[i].hit}};
+        rd_elig[i]    = rd_ready[i];
       end
-      rd_elig[i] = rd_elig[i] && tag_ok1 && !col_block_all && (|rd_slot_ok[i]);
+      rd_elig[i] = rd_elig[i] && tag_ok1 && (|rd_slot_ok[i]);
 
-      wr_slot_ok[i] = timing_bank_ready[wq_view[i].bank].wr_ok & {COL_SLOTS{wq_view[i].hit}};
-      wr_elig[i] = wq_view[i].valid && wq_view[i].ready && wq_view[i].hit &&
-          !col_bank_block[wq_view[i].bank] && !col_block_all && (|wr_slot_ok[i]);
+      wr_slot_ok[i] = bank_wr_ok[wq_view[i].bank] & {COL_SLOTS{wq_view[i].hit}};
+      wr_elig[i] = wq_view[i].valid && wq_view[i].ready && (|wr_slot_ok[i]);
     end
   end
 
@@ -134,43 +142,42 @@ module sbm_sched_col_pick
     end
   end
 
+  // The second pick is found for every cell that could be the first one, in parallel with the
+  // first pick, and the first pick then selects among the results.
   logic [CELLS-1:0][CELLS-1:0] older;
+  logic [CELLS-1:0][CELLS-1:0] pair_ok;  // cell d may go beside cell c
+  logic [CELLS-1:0][CELLS-1:0] second_given;
   logic [CELLS-1:0]            first_pick;
-  logic [CELLS-1:0]            compat;
   logic [CELLS-1:0]            second_pick;
 
   always_comb begin
-    logic [NUM_BG-1:0]    first_group;
-    logic [NUM_PORTS-1:0] first_port;
-
     for (int c = 0; c < CELLS; c++) begin
       for (int d = 0; d < CELLS; d++) begin
-        older[c][d] = cell_idx[c] < cell_idx[d];
+        older[c][d]   = cell_idx[c] < cell_idx[d];
+        pair_ok[c][d] = c / NUM_PORTS != d / NUM_PORTS &&
+            (dir_write || c % NUM_PORTS != d % NUM_PORTS);
       end
     end
 
-    first_group = '0;
-    first_port  = '0;
     for (int c = 0; c < CELLS; c++) begin
       first_pick[c] = cell_valid[c];
       for (int d = 0; d < CELLS; d++) begin
         if (d != c && cell_valid[d] && !older[c][d]) first_pick[c] = 1'b0;
       end
-      if (first_pick[c]) begin
-        first_group[c/NUM_PORTS] = 1'b1;
-        first_port[c%NUM_PORTS]  = 1'b1;
-      end
     end
 
     for (int c = 0; c < CELLS; c++) begin
-      compat[c] = cell_valid[c] && !first_group[c/NUM_PORTS] &&
-          (dir_write || !first_port[c%NUM_PORTS]);
-    end
-    for (int c = 0; c < CELLS; c++) begin
-      second_pick[c] = compat[c];
       for (int d = 0; d < CELLS; d++) begin
-        if (d != c && compat[d] && !older[c][d]) second_pick[c] = 1'b0;
+        second_given[c][d] = cell_valid[d] && pair_ok[c][d];
+        for (int e = 0; e < CELLS; e++) begin
+          if (e != d && cell_valid[e] && pair_ok[c][e] && !older[d][e]) second_given[c][d] = 1'b0;
+        end
       end
+    end
+
+    second_pick = '0;
+    for (int c = 0; c < CELLS; c++) begin
+      if (first_pick[c]) second_pick = second_pick | second_given[c];
     end
   end
 
@@ -228,7 +235,9 @@ module sbm_sched_col_pick
     if (!pick_a.fwd && !pick_b.fwd && !two_columns_ok) second_allowed = 1'b0;
     if (dir_write && last_write) second_allowed = 1'b0;
 
-    a_valid = pick_a.valid && !end_now;
+    // Blocking every column is applied here rather than per entry, to keep its fan-out off the
+    // search.
+    a_valid = pick_a.valid && !end_now && !col_block_all;
     b_valid = a_valid && second_allowed;
     a_slot  = !pick_a.slot_ok[0];
     if (b_valid) begin

@@ -155,13 +155,22 @@ module sbm_scheduler
       end
     end
     urgent_row_valid = urgent_row_cmd.cmd != ROW_NOP;
+  end
 
-    col_bank_block = '0;
-    col_block_all  = pwr_pc_ctrl.hold || pwr_pc_ctrl.close_all ||
-        urgent_row_cmd.cmd == ROW_PREA || urgent_row_cmd.cmd == ROW_REFAB;
-    if (urgent_row_cmd.cmd == ROW_PRE || urgent_row_cmd.cmd == ROW_REFPB) begin
-      col_bank_block[urgent_row_cmd.bank] = 1'b1;
-    end
+  // Columns are blocked from the same terms as the refresh command above, formed per bank, so
+  // that the refresh request does not pass through the readiness of its target bank first. A
+  // close for power-down blocks every column anyway.
+  logic prea_for_refresh;
+  logic refab_now;
+
+  assign prea_for_refresh = any_open && timing_prea_ok;
+  assign refab_now        = !any_open && sched_refab_ready && peer_refab_ready;
+  assign col_block_all    = pwr_pc_ctrl.hold || pwr_pc_ctrl.close_all ||
+      (ref_all_pending && (prea_for_refresh || refab_now));
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_col_block
+    assign col_bank_block[b] = ref_bank_pending && refresh_req.bank == bank_t'(b) &&
+        (open_bank[b] ? pre_ok_bank[b] : timing_bank_ready[b].ref_ok);
   end
 
   // BATCH STATE
@@ -266,12 +275,27 @@ module sbm_scheduler
       .rd_ready_any     (rd_ready_any)
   );
 
-  logic switch_now;
+  logic        switch_now;
+  batch_kind_e switch_kind;
 
-  // Two picks at most, so a count of three never selects.
-  logic [1:0] pick_select;
-  assign pick_select       = pick_count[1] ? 2'd2 : pick_count;
-  assign switch_now        = batch_end[pick_select];
+  // Two picks at most
+  always_comb begin
+    case (pick_count)
+      2'd0: begin
+        switch_now  = batch_end[0];
+        switch_kind = next_kind[0];
+      end
+      2'd1: begin
+        switch_now  = batch_end[1];
+        switch_kind = next_kind[1];
+      end
+      default: begin
+        switch_now  = batch_end[2];
+        switch_kind = next_kind[2];
+      end
+    endcase
+  end
+
   assign sched_switch_last = switch_now && pick_count != 2'd0;
 
   // COLUMN PICK OUTPUTS
@@ -321,13 +345,17 @@ module sbm_scheduler
   logic                         act_valid;
   bank_mask_t                   pre_cand;
 
+  bank_mask_t act_bank_ok;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_act_ok
+    assign act_bank_ok[b] = timing_bank_ready[b].act_ok && !refresh_urgent[b] &&
+        !sched_ref_close[b];
+  end
+
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      bank_t b;
-      b = cur_view[i].bank;
       act_elig[i] = cur_view[i].valid && cur_view[i].ready && !cur_view[i].hit &&
-          !(cur_view[i].fwd && !dir_write_q) && timing_bank_ready[b].act_ok &&
-          !refresh_urgent[b] && !sched_ref_close[b];
+          !(cur_view[i].fwd && !dir_write_q) && act_bank_ok[cur_view[i].bank];
     end
     act_first = lowest_one(act_elig);
     act_valid = (|act_elig) && !pwr_pc_ctrl.hold && !pwr_pc_ctrl.close_all && !ref_all_pending;
@@ -380,7 +408,7 @@ module sbm_scheduler
       wr_batch_q  <= '0;
     end else if (switch_now && !pwr_pc_ctrl.hold) begin
       dir_write_q <= !dir_write_q;
-      kind_q      <= next_kind[pick_select];
+      kind_q      <= switch_kind;
       rd_batch_q  <= '0;
       wr_batch_q  <= '0;
     end else begin
