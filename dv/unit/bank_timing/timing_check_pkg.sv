@@ -234,7 +234,15 @@ package timing_check_pkg;
       return 1;
     endfunction
 
-    // Checks a command against the history, reports a violation, then records i
+    // No bank open and every precharge point passed, tRP not included
+    function bit all_closed(longint ck);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (open[b] || ck < closed_ck[b]) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Checks a command against the history, reports a violation, then records it
     function string issue(cmd_kind_e kind, int b, int new_row, bit ap, longint ck);
       string  why;
       longint first;

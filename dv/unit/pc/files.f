@@ -19,5 +19,5 @@ rtl/chk/sbm_refresh_chk.sv
 rtl/chk/sbm_scheduler_chk.sv
 rtl/chk/sbm_page_policy_chk.sv
 rtl/chk/sbm_bypass_bound_chk.sv
-dv/unit/pc/pc_dram_rules.sv
+dv/unit/bank_timing/timing_check_pkg.sv
 dv/unit/pc/tb_pc.sv

@@ -1,7 +1,7 @@
 // Unit testbench of one pseudo-channel engine with its own bank, timing and ordering model.
 module tb_pc;
   import sbm_pkg::*;
-  import pc_dram_rules::*;
+  import timing_check_pkg::*;
 
   localparam int unsigned PC_ID = 0;
   localparam int unsigned ROW_PHASE = 2 * PC_ID;
@@ -172,7 +172,7 @@ module tb_pc;
   int fwd_in_flight_max;
 
   // DRAM MODEL
-  dram_rules rules;
+  timing_checker rules;
   typedef struct {
     int id;
     int beat;
@@ -251,7 +251,7 @@ module tb_pc;
     refab_history = '0;
     mode_history = {cfg.policy_mode, cfg.policy_mode, cfg.policy_mode};
     return_delay = longint'(cfg.timing.rl) / 4 + 4;
-    rules = new(cfg.timing);
+    rules = new(int'(PC_ID), cfg.timing);
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -259,8 +259,6 @@ module tb_pc;
   endtask
 
   task automatic finish_scenario();
-    foreach (rules.errors[i]) check(0, rules.errors[i]);
-    rules.errors.delete();
     $display("scenario %-22s %s", scenario, errors == scenario_errors ? "ok" : "FAILED");
   endtask
 
@@ -440,22 +438,29 @@ module tb_pc;
     end
   endfunction
 
+  function automatic void dram_command(input cmd_kind_e kind, input int b, input int row,
+                                       input bit ap, input longint ck);
+    string why;
+    why = rules.issue(kind, b, row, ap, ck);
+    check(why == "", $sformatf("%s bank %0d at CK %0d: %s", cmd_name(kind), b, ck, why));
+  endfunction
+
   function automatic void monitor_row(input longint ck);
     int b;
     b = int'(pc_row_cmd.bank);
     case (pc_row_cmd.cmd)
       ROW_ACT: begin
-        rules.activate(b, int'(pc_row_cmd.row), ck);
+        dram_command(CMD_ACT, b, int'(pc_row_cmd.row), 1'b0, ck);
         acts++;
       end
-      ROW_PRE:  rules.precharge(b, ck);
-      ROW_PREA: rules.precharge_all(ck);
+      ROW_PRE:  dram_command(CMD_PRE, b, 0, 1'b0, ck);
+      ROW_PREA: dram_command(CMD_PREA, b, 0, 1'b0, ck);
       ROW_REFPB: begin
-        rules.refresh_bank(b, ck);
+        dram_command(CMD_REFPB, b, 0, 1'b0, ck);
         refreshes++;
       end
       ROW_REFAB: begin
-        rules.refresh_all(ck);
+        dram_command(CMD_REFAB, b, 0, 1'b0, ck);
         refreshes++;
         refab_seen++;
         check(refab_history[peer_delay], "all-bank refresh issued while the peer was not ready");
@@ -475,7 +480,8 @@ module tb_pc;
 
     if (c.cmd == COL_RD || c.cmd == COL_WR) begin
       int row;
-      row = rules.column(int'(c.bank), c.cmd == COL_WR, c.ap, ck);
+      row = rules.row[c.bank];
+      dram_command(c.cmd == COL_WR ? CMD_WR : CMD_RD, int'(c.bank), row, c.ap, ck);
       check(!(pwr_pc_ctrl.hold && cycle > hold_since + 2), "column while the PC is held");
       // The mode may change in the pick cycle, so only a mode held across it is checked.
       if (mode_history[1] == POLICY_CLOSED && mode_history[2] == POLICY_CLOSED) begin
@@ -911,7 +917,7 @@ module tb_pc;
       run_cycles(1);
     end
     for (int i = 0; i < 3; i++) void'(add_read(0, 5, 300, i));
-    while (rules.act_at[5] < 0) begin
+    while (rules.act_ck[5] < 0) begin
       keep_reads_eligible(0);
       run_cycles(1);
     end
