@@ -6,6 +6,7 @@
 #include <set>
 
 #include "Vsbm_top.h"
+#include "cover.h"
 #include "regs.h"
 #include "signal.h"
 #include "verilated.h"
@@ -106,6 +107,8 @@ Harness::Harness(uint64_t seed, const std::string& test_name, int argc, char** a
                               const Block& data, uint32_t mask) {
     for (Listener* listener : listeners_) listener->on_dram_data(cycle, pc, bank, row, col, write, data, mask);
   });
+  cover_ = std::make_unique<CoverMonitor>(*this);
+  add_listener(cover_.get());
 
   // Power-on: every flop holds a random value until rst_n falls in the first reset
   budget_end_ = ~uint64_t(0);
@@ -171,6 +174,8 @@ void Harness::note(const char* format, ...) {
 
 void Harness::set_budget(uint64_t cycles) { budget_end_ = cycle_ + cycles; }
 
+bool Harness::write_cover(const std::string& path) const { return cover_->write(path); }
+
 bool Harness::all_masters_idle() const {
   for (const auto& master : masters_) {
     if (!master->idle()) return false;
@@ -195,26 +200,32 @@ bool Harness::wait_idle(uint64_t max_cycles) {
 
 void Harness::drive_reset_inputs() {
   Vsbm_top& top = *top_;
-  auto random32 = [this] { return uint32_t(rng_()); };
+  // Random values are cut to the port width. The Verilated model reads whole input words, and a
+  // stray bit above the width (axi_arvalid bit 7, say) reads as a valid on a port that does not exist.
+  auto random_bits = [this](int width) {
+    uint32_t value = uint32_t(rng_());
+    return width >= 32 ? value : value & ((uint32_t(1) << width) - 1);
+  };
+  auto random32 = [&random_bits] { return random_bits(32); };
   top.init_auto_start = rng_() & 1;
-  top.axi_awvalid = random32();
-  top.axi_wvalid = random32();
-  top.axi_arvalid = random32();
-  top.axi_bready = random32();
-  top.axi_rready = random32();
-  top.axi_awid = random32();
-  top.axi_arid = random32();
-  top.axi_awlen = random32();
-  top.axi_arlen = random32();
-  top.axi_awsize = random32();
-  top.axi_arsize = random32();
-  top.axi_awburst = random32();
-  top.axi_arburst = random32();
-  top.axi_awlock = random32();
-  top.axi_arlock = random32();
-  top.axi_awqos = random32();
-  top.axi_arqos = random32();
-  top.axi_wlast = random32();
+  top.axi_awvalid = random_bits(kNumPorts);
+  top.axi_wvalid = random_bits(kNumPorts);
+  top.axi_arvalid = random_bits(kNumPorts);
+  top.axi_bready = random_bits(kNumPorts);
+  top.axi_rready = random_bits(kNumPorts);
+  top.axi_awid = random_bits(kNumPorts * 6);
+  top.axi_arid = random_bits(kNumPorts * 6);
+  top.axi_awlen = random_bits(kNumPorts * 8);
+  top.axi_arlen = random_bits(kNumPorts * 8);
+  top.axi_awsize = random_bits(kNumPorts * 3);
+  top.axi_arsize = random_bits(kNumPorts * 3);
+  top.axi_awburst = random_bits(kNumPorts * 2);
+  top.axi_arburst = random_bits(kNumPorts * 2);
+  top.axi_awlock = random_bits(kNumPorts);
+  top.axi_arlock = random_bits(kNumPorts);
+  top.axi_awqos = random_bits(kNumPorts * 4);
+  top.axi_arqos = random_bits(kNumPorts * 4);
+  top.axi_wlast = random_bits(kNumPorts);
   for (int word = 0; word < 4; word++) {
     top.axi_awaddr[word] = random32();
     top.axi_araddr[word] = random32();
@@ -224,15 +235,15 @@ void Harness::drive_reset_inputs() {
     top.axi_wdata[word] = random32();
     top.dfi_rddata[word] = random32();
   }
-  top.port_urgent = random32();
+  top.port_urgent = random_bits(kNumPorts);
   top.apb_psel = rng_() & 1;
   top.apb_penable = rng_() & 1;
   top.apb_pwrite = rng_() & 1;
-  top.apb_paddr = random32();
+  top.apb_paddr = random_bits(12);
   top.apb_pwdata = random32();
-  top.apb_pstrb = random32();
+  top.apb_pstrb = random_bits(4);
   top.dfi_init_complete = rng_() & 1;
-  top.dfi_rddata_valid = random32();
+  top.dfi_rddata_valid = random_bits(kNumPc * 4);
 }
 
 void Harness::drive_inputs() {
@@ -382,6 +393,7 @@ void Harness::sample_outputs() {
     error("APB: PREADY low in the access phase (address 0x%03x)", unsigned(top.apb_paddr));
   }
   apb_->sample(apb);
+  cover_->sample(cycle_);
 }
 
 // CLOCK

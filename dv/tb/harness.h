@@ -41,6 +41,7 @@ struct Listener {
 };
 
 class Harness;
+class CoverMonitor;
 
 // TESTS
 class Test {
@@ -116,6 +117,9 @@ class Harness {
   void set_port_urgent(unsigned mask) { port_urgent_ = mask; }
   void set_init_auto_start(bool value) { init_auto_start_ = value; }
 
+  // Test-plan cover points, written with +cover_file=PATH
+  bool write_cover(const std::string& path) const;
+
   // Listeners are called in the order they were added
   void add_listener(Listener* listener) { listeners_.push_back(listener); }
   const std::vector<Listener*>& listeners() const { return listeners_; }
@@ -158,6 +162,7 @@ class Harness {
   std::vector<std::unique_ptr<AxiMaster>> masters_;
   std::unique_ptr<ApbMaster> apb_;
   std::unique_ptr<DramModel> dram_;
+  std::unique_ptr<CoverMonitor> cover_;
   std::vector<Listener*> listeners_;
 
   Timing timing_;

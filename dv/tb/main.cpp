@@ -2,6 +2,7 @@
 #include <cstdlib>
 #include <string>
 
+#include "cover.h"
 #include "harness.h"
 
 using namespace sbm;
@@ -18,6 +19,13 @@ std::string plusarg(int argc, char** argv, const std::string& name) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  for (int index = 1; index < argc; index++) {
+    if (std::string(argv[index]) == "+cover_list") {
+      for (const auto& point : CoverMonitor::names()) printf("%s\n", point.c_str());
+      return 0;
+    }
+  }
+
   std::string name = plusarg(argc, argv, "test");
   std::string seed_text = plusarg(argc, argv, "seed");
   uint64_t seed = seed_text.empty() ? 1 : std::stoull(seed_text);
@@ -53,9 +61,16 @@ int main(int argc, char** argv) {
   if (!abort_reason.empty()) {
     printf("ERROR cycle %llu: %s\n", (unsigned long long)harness.cycle(), abort_reason.c_str());
   }
-  bool pass = abort_reason.empty() && !harness.failed();
+  // A cover file that cannot be written fails the run, so a merge never reads a stale one
+  bool cover_written = true;
+  std::string cover_file = plusarg(argc, argv, "cover_file");
+  if (!cover_file.empty() && !harness.write_cover(cover_file)) {
+    printf("ERROR: cannot write the cover file %s\n", cover_file.c_str());
+    cover_written = false;
+  }
+  bool pass = abort_reason.empty() && !harness.failed() && cover_written;
   printf("TEST %s seed=%llu cycles=%llu errors=%u %s\n", name.c_str(), (unsigned long long)seed,
-         (unsigned long long)harness.cycle(), harness.errors() + (abort_reason.empty() ? 0 : 1),
+         (unsigned long long)harness.cycle(), harness.errors() + (abort_reason.empty() ? 0 : 1) + (cover_written ? 0 : 1),
          pass ? "PASS" : "FAIL");
   printf("%s: %d passed, %d failed\n", name.c_str(), pass ? 1 : 0, pass ? 0 : 1);
   return pass ? 0 : 1;
