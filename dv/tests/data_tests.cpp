@@ -106,6 +106,44 @@ class RandomMix : public CheckedTest {
 };
 SBM_REGISTER_TEST("random_mix", RandomMix);
 
+// QUALITY OF SERVICE AND URGENCY
+// The random mix on a shared pool with AxQOS drawn per burst, port_urgent bits changing every few
+// hundred cycles, and PORT_QOS and PORT_WEIGHT rewritten under traffic. Arbitration only orders
+// beats of different ports, so data, responses and DRAM rules are checked as in any mix.
+class QosUrgentMix : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    MixShape shape;
+    shape.pool = random_pool(draw, 64);
+    shape.count = 600;
+    shape.max_len = 3;
+    for (int p = 0; p < kNumPorts; p++) {
+      auto source = mix(h.seed() * 3, p, shape);
+      auto qos = std::make_shared<Draw>(h.seed() * 3 + uint64_t(p) + 100);
+      traffic_.set_source(p, [=](Access& access) {
+        if (!source(access)) return false;
+        access.address.qos = uint8_t(qos->below(16));
+        return true;
+      });
+    }
+    while (!traffic_.exhausted() || !h.all_masters_idle()) {
+      h.set_port_urgent(unsigned(draw.below(16)));
+      if (draw.one_in(4)) {
+        uint32_t weights = 0;
+        for (int p = 0; p < kNumPorts; p++) weights |= uint32_t(1 + draw.below(15)) << (4 * p);
+        h.apb_write_ok(reg::kPortWeight, weights);
+        h.apb_write_ok(reg::kPortQos, uint32_t(draw.below(16)));
+      }
+      cycles(h, 100 + draw.below(400));
+      if (h.cycle() > 300000) break;
+    }
+    h.set_port_urgent(0);
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("qos_urgent_mix", QosUrgentMix);
+
 // READ AFTER WRITE
 // Full and partial writes to blocks of a few pages, each followed by reads of the same block from
 // every port, first right behind the write and then after its B.
@@ -507,6 +545,76 @@ class ResetMidTraffic : public CheckedTest {
   }
 };
 SBM_REGISTER_TEST("reset_mid_traffic", ResetMidTraffic);
+
+// RESET IN SELF-REFRESH AND DURING SR ENTRY
+// Reset lands once while the channel sits in self-refresh and once while the SR_REQ drain is still
+// running under traffic. In the first cycle after each reset the test reads STATUS and raises a
+// read and a write on every port, which must wait for the new initialization. Reads of blocks
+// written before the reset return zero.
+class ResetSelfRefresh : public CheckedTest {
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    std::vector<uint32_t> pool = random_pool(draw, 64);
+    MixShape shape;
+    shape.pool = pool;
+    shape.max_len = 3;
+    init(h);
+
+    for (int round = 0; round < 2; round++) {
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 4 + uint64_t(round), p, shape));
+      cycles(h, 1000 + draw.below(1000));
+      if (round == 0) {
+        traffic_.stop();
+        settle(h, 20000, "traffic before SR_REQ");
+      }
+      h.apb_write_ok(reg::kCtrl, reg::kCtrlSrReq);
+      if (round == 0) {
+        bool entered = h.wait_until([&h] { return h.dram().in_self_refresh(); }, kSelfRefreshBound + 200);
+        expect(h, entered, "no SRE within %llu cycles of SR_REQ on an idle channel", (unsigned long long)kSelfRefreshBound);
+        cycles(h, 200 + draw.below(2000));
+      } else {
+        cycles(h, 2 + draw.below(40));
+      }
+
+      h.reset(int(draw.below(12)) + 1);
+      uint64_t released = h.cycle();
+      traffic_.clear_sources();
+      for (int p = 0; p < kNumPorts; p++) {
+        h.axi(p).read_incr(uint8_t(p), pool[draw.below(pool.size())], 1);
+        h.axi(p).write_block(uint8_t(p + 8), pool[draw.below(pool.size())], draw.block());
+      }
+      uint64_t handshakes = accepted();
+      uint32_t status = 0xffffffffu;
+      bool error = h.apb_read(reg::kStatus, status);
+      expect(h, h.cycle() == released + 2, "APB read in the first cycle after reset took %llu cycles",
+             (unsigned long long)(h.cycle() - released));
+      expect(h, !error && status == 0, "STATUS after reset reads 0x%x (PSLVERR %d), expected 0", status, error);
+      expect(h, !h.dram().in_self_refresh(), "DRAM model still in self-refresh after reset");
+      cycles(h, 100);
+      expect(h, accepted() == handshakes, "AXI handshakes accepted before initialization");
+      h.start_init();
+      if (!h.wait_init_done()) throw TestAbort{"initialization after reset did not complete"};
+      settle(h, 20000, "accesses of the first cycle after reset");
+    }
+
+    for (int p = 0; p < kNumPorts; p++) {
+      MixShape reads = shape;
+      reads.write = 0.3;
+      reads.count = 64;
+      traffic_.set_source(p, mix(h.seed() + 55, p, reads));
+    }
+  }
+
+  uint64_t accepted() {
+    uint64_t count = 0;
+    for (int p = 0; p < kNumPorts; p++) {
+      count += harness().axi(p).aw_count() + harness().axi(p).w_count() + harness().axi(p).ar_count();
+    }
+    return count;
+  }
+  uint64_t budget() const override { return 200000; }
+};
+SBM_REGISTER_TEST("reset_self_refresh", ResetSelfRefresh);
 
 }  // namespace
 }  // namespace sbm

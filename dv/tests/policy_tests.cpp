@@ -329,7 +329,44 @@ class SrDrain : public SrUnderTraffic {
           return true;
         });
       }
-      cycles(h, 6);
+      // The first round requests self-refresh while the pairs are still in the ports, later rounds
+      // once they have reached the queues
+      cycles(h, 6 + 6 * uint64_t(round));
+      enter_and_leave(h, 300);
+      settle(h, 20000, "after self-refresh");
+    }
+
+    // Reads that wait on partial writes inside the queues. Streaming reads keep a read eligible, so
+    // the partial writes stay queued after their B. The reads of their blocks then follow, and
+    // SR_REQ comes a few cycles after the last of those AR handshakes.
+    for (int round = 0; round < 4; round++) {
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, streaming_reads(h.seed() * 16 + uint64_t(round), p));
+      cycles(h, 200);
+      std::vector<std::pair<int, uint32_t>> blocks;
+      for (int p = 0; p < kNumPorts; p++) {
+        for (int i = 0; i < 4; i++) {
+          uint32_t addr = block_address(draw.below(uint64_t(1) << 25));
+          h.axi(p).write_block(uint8_t(draw.below(kIdCount)), addr, draw.block(), draw.strobe() & 0x7fffffffu);
+          blocks.push_back({p, addr});
+        }
+      }
+      auto written = [&h] {
+        for (int p = 0; p < kNumPorts; p++) {
+          if (h.axi(p).writes_waiting() || h.axi(p).writes_outstanding()) return false;
+        }
+        return true;
+      };
+      for (int i = 0; i < 2000 && !written(); i++) cycles(h, 1);
+      traffic_.stop();
+      for (const auto& block : blocks) h.axi(block.first).read_incr(uint8_t(draw.below(kIdCount)), block.second, 1);
+      auto requested = [&h] {
+        for (int p = 0; p < kNumPorts; p++) {
+          if (h.axi(p).reads_waiting()) return false;
+        }
+        return true;
+      };
+      for (int i = 0; i < 2000 && !requested(); i++) cycles(h, 1);
+      cycles(h, 4 + 2 * uint64_t(round));
       enter_and_leave(h, 300);
       settle(h, 20000, "after self-refresh");
     }
@@ -338,23 +375,38 @@ class SrDrain : public SrUnderTraffic {
 SBM_REGISTER_TEST("sr_drain", SrDrain);
 
 // READS GET THEIR TURN BETWEEN WRITE BATCHES
-// Port 0 fills the write queue, ports 1 and 2 add partial writes that reads wait on, and random
-// reads keep reads eligible all the time. No write goes to a block that is read with a full mask,
-// so no read is forwarded and every read of a batch shows as an RD on the DFI.
+// Port 0 fills the write queue with full writes, ports 1 and 2 add partial writes to a shared pool
+// that their own reads wait on, and port 3 reads blocks that are never written, so its reads are
+// eligible from queue entry to their RD. Writes stay in the lower half of the channel and the other
+// reads in the upper half or the pool, so no read is ever forwarded and the read count of a batch is
+// exactly its RDs on the DFI.
+//
+// The testbench cannot see queue entry, so a port 3 read r counts as eligible at a batch change only
+// when the specification guarantees it was queued by then. The ports hold at most 63 reads in all,
+// so the read queue always has a free entry and r enters by AR(r) + 8. A column x entered its queue
+// at AR(x) + 2 (W(x) + 2 for a write) at the earliest. Commands reach the DFI a fixed number of
+// cycles after they are chosen, so a column x seen up to the last column of the ending batch, in
+// either pseudo-channel, was chosen before the batch changed. So r was queued at the change whenever
+// AR(r) + 8 <= AR(x) + 2 for such an x, taking for AR(x) the oldest outstanding beat of its block,
+// which can only make AR(x) smaller. Writes of the other pseudo-channel are left out.
 class BatchReadTurn : public PolicyTest {
+  static constexpr uint64_t kHalf = uint64_t(1) << 24;   // blocks in half of the channel
+  static constexpr unsigned kMinReadBatch = 16;
+  static constexpr unsigned kMaxWriteBatch = 32;
+
   void run(Harness& h) override {
     init(h);
     dfi_.on_column = [this, &h](const DramCommand& command, int row) { column(h, command, row); };
     Draw draw(h.seed());
     std::vector<uint32_t> pool;
-    for (int i = 0; i < 64; i++) pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
-    traffic_.set_limits(64, 64);
+    for (int i = 0; i < 64; i++) pool.push_back(block_address(draw.below(kHalf)));
+    traffic_.set_limits(21, 64);
 
-    MixShape fill;
-    fill.write = 1.0;
-    fill.partial = 0.0;
-    fill.max_len = 0;
-    traffic_.set_source(0, mix(h.seed(), 0, fill));
+    auto fill = std::make_shared<Draw>(h.seed() * 5);
+    traffic_.set_source(0, [=](Access& access) {
+      access = write_access(*fill, uint8_t(fill->below(kIdCount)), block_address(fill->below(kHalf)));
+      return true;
+    });
     for (int p = 1; p < 3; p++) {
       auto draw_port = std::make_shared<Draw>(h.seed() * 5 + uint64_t(p));
       traffic_.set_source(p, [=](Access& access) {
@@ -368,16 +420,18 @@ class BatchReadTurn : public PolicyTest {
             access = read_access(id, addr);
             break;
           default:
-            access = read_access(id, block_address(draw_port->below(uint64_t(1) << 25)));
+            access = read_access(id, block_address(kHalf + draw_port->below(kHalf)));
             break;
         }
         return true;
       });
     }
-    MixShape reads;
-    reads.write = 0.0;
-    reads.max_len = 0;
-    traffic_.set_source(3, mix(h.seed(), 3, reads));
+    auto reads = std::make_shared<Draw>(h.seed() * 5 + 3);
+    traffic_.set_source(3, [=](Access& access) {
+      access = read_access(uint8_t(reads->below(kIdCount)), block_address(kHalf + reads->below(kHalf)));
+      return true;
+    });
+
     cycles(h, 15000);
     active_ = false;
     traffic_.stop();
@@ -386,71 +440,122 @@ class BatchReadTurn : public PolicyTest {
              (unsigned long long)batches_[pc], (unsigned long long)shortest_[pc], (unsigned long long)longest_[pc]);
     }
     expect(h, batches_[0] + batches_[1] >= 4, "only %llu write batches seen", (unsigned long long)(batches_[0] + batches_[1]));
+
+    // Without a write batch that starts while a port 3 read is known to be eligible, the read guard
+    // would go unchecked
+    for (int pc = 0; pc < kNumPc; pc++) {
+      h.note("PC%d: %llu write batches started with a port 3 read known eligible, %llu reached MAX_WRITE_BATCH with one",
+             pc, (unsigned long long)guarded_[pc], (unsigned long long)capped_[pc]);
+    }
+    expect(h, guarded_[0] + guarded_[1] > 0, "no write batch started while a port 3 read was known to be eligible");
   }
 
-  // Port 3 reads blocks nobody writes, so once queued they are eligible until their RD
   void on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) override {
-    if (port == 3) waiting_[map_.location(burst.address.addr)].push_back(cycle);
+    uint32_t location = map_.location(burst.address.addr);
+    reads_[location].push_back(cycle);
+    if (port == 3) waiting_[location].push_back(cycle);
   }
 
-  // Port 3 reads that entered the queue for sure (8 cycles after AR) and have no RD yet
-  size_t eligible(int pc, uint64_t now) const {
+  void on_w(uint64_t cycle, int, const AxiWriteBurst& burst, int) override {
+    writes_[map_.location(burst.address.addr)].push_back(cycle);
+  }
+
+  // Oldest outstanding handshake of the block, removed as its command issues
+  static uint64_t take(std::map<uint32_t, std::deque<uint64_t>>& outstanding, uint32_t location) {
+    auto found = outstanding.find(location);
+    if (found == outstanding.end()) return 0;
+    uint64_t cycle = found->second.front();
+    found->second.pop_front();
+    if (found->second.empty()) outstanding.erase(found);
+    return cycle;
+  }
+
+  // Port 3 reads of the pseudo-channel that were surely queued before a column whose own handshake
+  // was at cycle latest, and have not issued
+  size_t eligible(int pc, uint64_t latest, uint64_t& oldest) const {
     size_t count = 0;
+    oldest = ~uint64_t(0);
     for (const auto& entry : waiting_) {
       if (location_pc(entry.first) != pc) continue;
-      for (uint64_t ar : entry.second) count += ar + 8 <= now;
+      for (uint64_t ar : entry.second) {
+        if (ar + 8 > latest + 2) continue;
+        count++;
+        oldest = std::min(oldest, ar);
+      }
     }
     return count;
   }
 
   void column(Harness& h, const DramCommand& command, int row) {
     int pc = command.pc;
-    if (command.op == DramOp::kRd && row >= 0) {
-      uint32_t location = uint32_t(pc) << 24 | uint32_t(command.bank) << 20 | uint32_t(row) << 5 | uint32_t(command.col);
-      auto found = waiting_.find(location);
-      if (found != waiting_.end()) {
-        found->second.pop_front();
-        if (found->second.empty()) waiting_.erase(found);
-      }
-    }
-    if (!active_) return;
+    if (row < 0) return;
+    uint32_t location = uint32_t(pc) << 24 | uint32_t(command.bank) << 20 | uint32_t(row) << 5 | uint32_t(command.col);
     bool write = command.op == DramOp::kWr;
+    uint64_t handshake = take(write ? writes_ : reads_, location);
+    if (!write) take(waiting_, location);
+    if (!active_) return;
+
+    uint64_t oldest = 0;
     if (write) {
       if (!in_write_[pc]) {
-        size_t ready = eligible(pc, command.cycle);
-        if (batches_[pc] > 0 && reads_[pc] < 16 && ready > 0) {
+        size_t ready = read_seen_[pc] ? eligible(pc, latest_[pc], oldest) : 0;
+        if (ready > 0) guarded_[pc]++;
+        if (reads_in_batch_[pc] < kMinReadBatch && ready > 0) {
           h.error("PC%d: write batch %llu started at cycle %llu after %llu reads of the read batch (MIN_READ_BATCH "
-                  "16) while %zu reads of unwritten blocks had waited at least 8 cycles since AR",
+                  "16) while %zu port 3 reads were queued and eligible, the oldest with AR at cycle %llu",
                   pc, (unsigned long long)batches_[pc] + 1, (unsigned long long)command.cycle,
-                  (unsigned long long)reads_[pc], ready);
+                  (unsigned long long)reads_in_batch_[pc], ready, (unsigned long long)oldest);
         }
-        if (batches_[pc] > 0) shortest_[pc] = std::min(shortest_[pc], reads_[pc]);
+        if (batches_[pc] > 0) shortest_[pc] = std::min(shortest_[pc], reads_in_batch_[pc]);
         batches_[pc]++;
         in_write_[pc] = true;
-        writes_[pc] = 0;
+        writes_in_batch_[pc] = 0;
+        latest_[pc] = 0;
       }
-      writes_[pc]++;
-      longest_[pc] = std::max(longest_[pc], writes_[pc]);
-      if (writes_[pc] == 33) {
-        h.error("PC%d: write batch %llu issued more than MAX_WRITE_BATCH (32) writes with reads queued", pc,
-                (unsigned long long)batches_[pc]);
+      if (writes_in_batch_[pc] + 1 == kMaxWriteBatch &&
+          eligible(pc, std::max({latest_[pc], handshake, read_handshakes_}), oldest) > 0) {
+        capped_[pc]++;
       }
+      if (writes_in_batch_[pc] == kMaxWriteBatch) {
+        size_t ready = eligible(pc, latest_[pc], oldest);
+        if (ready > 0) {
+          h.error("PC%d: write batch %llu issued a write past MAX_WRITE_BATCH (32) at cycle %llu while %zu port 3 "
+                  "reads were queued and eligible, the oldest with AR at cycle %llu",
+                  pc, (unsigned long long)batches_[pc], (unsigned long long)command.cycle, ready,
+                  (unsigned long long)oldest);
+        }
+      }
+      writes_in_batch_[pc]++;
+      longest_[pc] = std::max(longest_[pc], writes_in_batch_[pc]);
     } else {
-      if (in_write_[pc]) reads_[pc] = 0;
+      if (in_write_[pc] || !read_seen_[pc]) {
+        reads_in_batch_[pc] = 0;
+        latest_[pc] = 0;
+      }
       in_write_[pc] = false;
-      reads_[pc]++;
+      read_seen_[pc] = true;
+      reads_in_batch_[pc]++;
     }
+    if (!write) read_handshakes_ = std::max(read_handshakes_, handshake);
+    latest_[pc] = std::max({latest_[pc], handshake, read_handshakes_});
   }
 
   AddressMap map_ = AddressMap::defaults();
-  std::map<uint32_t, std::deque<uint64_t>> waiting_;
+  std::map<uint32_t, std::deque<uint64_t>> reads_;     // AR cycles of outstanding read beats
+  std::map<uint32_t, std::deque<uint64_t>> writes_;    // W cycles of write beats not yet issued
+  std::map<uint32_t, std::deque<uint64_t>> waiting_;   // AR cycles of port 3 reads without an RD
   bool active_ = true;
   bool in_write_[kNumPc] = {};
-  uint64_t reads_[kNumPc] = {};
-  uint64_t writes_[kNumPc] = {};
+  bool read_seen_[kNumPc] = {};
+  uint64_t latest_[kNumPc] = {};          // latest handshake among the columns up to the current one
+  uint64_t read_handshakes_ = 0;          // latest AR among the RDs of both pseudo-channels
+  uint64_t reads_in_batch_[kNumPc] = {};
+  uint64_t writes_in_batch_[kNumPc] = {};
   uint64_t batches_[kNumPc] = {};
   uint64_t shortest_[kNumPc] = {~uint64_t(0), ~uint64_t(0)};
   uint64_t longest_[kNumPc] = {};
+  uint64_t guarded_[kNumPc] = {};         // write batches that began with a known eligible read
+  uint64_t capped_[kNumPc] = {};          // write batches that reached MAX_WRITE_BATCH with one
   uint64_t budget() const override { return 400000; }
 };
 SBM_REGISTER_TEST("batch_read_turn", BatchReadTurn);
@@ -798,6 +903,78 @@ class PolicyModes : public PolicyTest {
   uint64_t budget() const override { return 400000; }
 };
 SBM_REGISTER_TEST("policy_modes", PolicyModes);
+
+// MODE CHANGES UNDER TRAFFIC
+// The locality mix runs on all ports while POLICY.MODE and BYPASS_LIMIT are rewritten every 600 to
+// 1,200 cycles. The DFI cannot show when a column was chosen, but a column whose block has no read
+// accepted (AR) or write beat accepted (W) before the latest POLICY write was chosen after it, so
+// its auto-precharge follows the new mode: always in closed mode, never in open mode. Handshakes of
+// a block are matched to its columns oldest first, and a forwarded read leaves its AR behind, which
+// can only make the check skip a column.
+class PolicyModeSwitch : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    dfi_.on_column = [this, &h](const DramCommand& command, int row) { column(h, command, row); };
+    Draw draw(h.seed());
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, locality_mix(h.seed() * 7, p));
+    const uint32_t modes[3] = {reg::kModeClosed, reg::kModeAdaptive, reg::kModeOpen};
+    for (int change = 0; change < 16; change++) {
+      uint32_t mode = modes[(mode_index_ + 1 + draw.below(2)) % 3];
+      mode_index_ = mode == reg::kModeClosed ? 0 : mode == reg::kModeAdaptive ? 1 : 2;
+      h.apb_write_ok(reg::kPolicy, reg::policy(mode, uint32_t(1 + draw.below(15))));
+      mode_ = mode;
+      changed_ = h.cycle() - 1;
+      cycles(h, 600 + draw.below(600));
+    }
+    traffic_.stop();
+    settle(h, 50000, "end of traffic");
+    h.note("columns chosen after the latest mode change: %llu in closed mode, %llu in open mode",
+           (unsigned long long)checked_[0], (unsigned long long)checked_[2]);
+    expect(h, checked_[0] > 0 && checked_[2] > 0, "no column could be tied to a closed-mode and an open-mode window");
+  }
+
+  void on_ar(uint64_t cycle, int, const AxiReadBurst& burst) override {
+    if (expected_response(burst.address) != kRespOkay) return;
+    reads_[map_.location(burst.address.addr)].insert(cycle);
+  }
+  void on_w(uint64_t cycle, int, const AxiWriteBurst& burst, int) override {
+    if (expected_response(burst.address) != kRespOkay) return;
+    writes_[map_.location(burst.address.addr)].insert(cycle);
+  }
+
+  void column(Harness& h, const DramCommand& command, int row) {
+    if (row < 0) return;
+    uint32_t location = uint32_t(command.pc) << 24 | uint32_t(command.bank) << 20 | uint32_t(row) << 5 |
+                        uint32_t(command.col);
+    auto& handshakes = command.op == DramOp::kRd ? reads_ : writes_;
+    auto found = handshakes.find(location);
+    if (found == handshakes.end() || found->second.empty()) return;
+    uint64_t oldest = *found->second.begin();
+    found->second.erase(found->second.begin());
+    if (oldest < changed_ || mode_ == reg::kModeAdaptive) return;
+    checked_[mode_index_]++;
+    if (mode_ == reg::kModeClosed && !command.ap) {
+      h.error("closed mode since cycle %llu: %s PC%d bank %d row %d col %d at cycle %llu without auto-precharge",
+              (unsigned long long)changed_, dram_op_name(command.op), command.pc, command.bank, row, command.col,
+              (unsigned long long)command.cycle);
+    }
+    if (mode_ == reg::kModeOpen && command.ap) {
+      h.error("open mode since cycle %llu: %s PC%d bank %d row %d col %d at cycle %llu with auto-precharge",
+              (unsigned long long)changed_, dram_op_name(command.op), command.pc, command.bank, row, command.col,
+              (unsigned long long)command.cycle);
+    }
+  }
+
+  AddressMap map_ = AddressMap::defaults();
+  std::map<uint32_t, std::multiset<uint64_t>> reads_;
+  std::map<uint32_t, std::multiset<uint64_t>> writes_;
+  uint32_t mode_ = reg::kModeAdaptive;
+  int mode_index_ = 1;
+  uint64_t changed_ = 0;
+  uint64_t checked_[3] = {};
+  uint64_t budget() const override { return 200000; }
+};
+SBM_REGISTER_TEST("policy_mode_switch", PolicyModeSwitch);
 
 // WORST-CASE LATENCY
 // Reads and writes of every port to random rows of one bank.
