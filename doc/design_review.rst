@@ -131,10 +131,11 @@ Findings
        and tXS.
      - ``sr_under_traffic``
 
-Two covering tests still fail and are listed as known issues in the README: ``perf_stream``
-(R11, target 1 is missed with the hash on) and ``batch_read_turn`` (C2). The synthesis runs named for
-R9 and R10 show that the pick and the RAW lookup are no longer the worst paths, but the full design
-does not meet 360 MHz yet.
+One covering test still fails and is listed as a known issue in the README: ``perf_stream`` (R11,
+target 1 is missed with the hash on). ``batch_read_turn`` (C2) passes since the test counts only
+reads that the specification guarantees to be queued. The synthesis runs named for R9 and R10 show
+that the pick and the RAW lookup are no longer the worst paths, but the full design does not meet
+360 MHz yet.
 
 Test plan
 ---------
