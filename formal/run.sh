@@ -5,10 +5,8 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 1
 out=${1:-build/formal}
 limit=${FORMAL_TIMEOUT:-1200}  # seconds per task; a task cut off is undecided
+parallel=${FORMAL_JOBS:-$(nproc)}
 mkdir -p "$out"
-
-passed=0
-failed=0
 
 # Depth as sby reads it: abc pdr is unbounded, smtbmc induction is unbounded with its own
 # induction length, and bmc and cover stop at the depth (sby's default is 20).
@@ -26,44 +24,66 @@ describe() {
     }'
 }
 
+# ONE TASK
+run_task() {
+  local job=$1 task=$2 label=$3
+  local workdir=$out/$label config args=()
+  if [ "$task" = "-" ]; then
+    config=$(sby --dumpcfg "$job" 2>/dev/null)
+  else
+    config=$(sby --dumpcfg "$job" "$task" 2>/dev/null)
+    args=("$task")
+  fi
+  local depth mode start code result
+  depth=$(printf '%s\n' "$config" | describe)
+  mode=$(printf '%s\n' "$config" | awk '/^mode /{print $2; exit}')
+
+  rm -f "$workdir/status"
+  start=$(date +%s)
+  timeout --kill-after=30 "$limit" sby -f -d "$workdir" "$job" "${args[@]}" > "$out/$label.log" 2>&1
+  code=$?
+  result=ERROR
+  if [ "$code" -eq 124 ]; then
+    result=TIMEOUT
+  elif [ -s "$workdir/status" ]; then
+    result=$(awk '{print $1; exit}' "$workdir/status")
+  fi
+  printf '%-28s %-6s %-8s %-12s %5d s\n' "$label" "$mode" "$result" "$depth" \
+    $(($(date +%s) - start)) > "$out/$label.result"
+}
+
+# ALL TASKS
+labels=()
 for job in formal/*/*.sby; do
   [ -e "$job" ] || { echo "formal: no .sby files under formal/"; exit 1; }
   name=$(basename "$(dirname "$job")")_$(basename "$job" .sby)
   tasks=$(sby --dumptasks "$job" 2>/dev/null)
   [ -n "$tasks" ] || tasks="-"
-
   for task in $tasks; do
-    if [ "$task" = "-" ]; then
-      label=$name
-      config=$(sby --dumpcfg "$job" 2>/dev/null)
-      workdir=$out/$name
-      args=()
-    else
-      label=${name}_$task
-      config=$(sby --dumpcfg "$job" "$task" 2>/dev/null)
-      workdir=$out/$label
-      args=("$task")
-    fi
-    depth=$(printf '%s\n' "$config" | describe)
-    mode=$(printf '%s\n' "$config" | awk '/^mode /{print $2; exit}')
-
-    rm -f "$workdir/status"
-    timeout --kill-after=30 "$limit" sby -f -d "$workdir" "$job" "${args[@]}" > "$out/$label.log" 2>&1
-    code=$?
-    result=ERROR
-    if [ "$code" -eq 124 ]; then
-      result=TIMEOUT
-    elif [ -s "$workdir/status" ]; then
-      result=$(awk '{print $1; exit}' "$workdir/status")
-    fi
-
-    if [ "$result" = "PASS" ]; then
-      passed=$((passed + 1))
-    else
-      failed=$((failed + 1))
-    fi
-    printf '%-28s %-6s %-8s %s\n' "$label" "$mode" "$result" "$depth"
+    if [ "$task" = "-" ]; then label=$name; else label=${name}_$task; fi
+    rm -f "$out/$label.result"
+    labels+=("$label")
+    while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+    run_task "$job" "$task" "$label" &
   done
+done
+wait
+
+passed=0
+failed=0
+for label in "${labels[@]}"; do
+  if [ -s "$out/$label.result" ]; then
+    cat "$out/$label.result"
+    read -r _ _ result _ < "$out/$label.result"
+  else
+    echo "$label: no result"
+    result=ERROR
+  fi
+  if [ "$result" = "PASS" ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
 done
 
 echo "$passed passed, $failed failed"

@@ -1,26 +1,23 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import fnmatch
 import importlib.util
-import re
-import shlex
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 EXCLUSIONS = ROOT / "dv/coverage/exclusions.txt"
-DUMP_FILES = [ROOT / "dv/coverage/sbm_coverage_dump.sv", ROOT / "dv/coverage/coverage_dump.cpp"]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+SOURCES = ["rtl", "dv/tb", "dv/ref", "dv/tests", "dv/unit", "dv/coverage"]
+BUILT_FROM = {".sv", ".svh", ".v", ".f", ".vlt", ".cpp", ".h", ".mk"}
 MINIMUM = 90.0
 
 
-def load_runner(build, jobs):
+def load_runner(build):
+    """The test runner, pointed at the builds of a coverage run."""
     spec = importlib.util.spec_from_file_location("run_tests", ROOT / "dv/run_tests.py")
     runner = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(runner)
-    runner.VERILATOR_JOBS = str(jobs)
     runner.BUILD = build
     runner.LOGS = build / "logs"
     return runner
@@ -40,57 +37,33 @@ def read_exclusions():
     return rules
 
 
-# BUILDS AND RUNS
-def testbenches(runner, build, jobs, with_top, units):
-    """Tests and build commands of every testbench."""
-    unit, builds = runner.unit_tests(COVERAGE_FLAGS)
-    tests = [test for test in unit if not units or test.name in units]
-    if with_top:
-        top, _ = runner.top_tests([])
-        tests += top
-        flags = COVERAGE_FLAGS + [str(path) for path in DUMP_FILES]
-        builds["top"] = ["make", "--no-print-directory", "tb-top", f"TB_BUILD={build / 'top'}",
-                         f"TB_JOBS={jobs}", "TB_VFLAGS=" + " ".join(shlex.quote(f) for f in flags)]
-    return tests, builds
+def relative(name):
+    path = Path(name)
+    return str(path.relative_to(ROOT)) if path.is_absolute() else name
 
 
-def build_one(runner, build, key, command):
-    (build / key).parent.mkdir(parents=True, exist_ok=True)
-    limit = runner.TOP_BUILD_TIMEOUT_S if key == "top" else runner.UNIT_BUILD_TIMEOUT_S
-    status, _ = runner.run_logged(command, runner.build_log(key), limit)
-    print(f"build {key}: {'ok' if status == 0 else 'FAILED'}", flush=True)
-    return status == 0
+def newest_source():
+    files = [path for folder in SOURCES for path in (ROOT / folder).rglob("*")
+             if path.is_file() and path.suffix in BUILT_FROM]
+    return max(files, key=lambda path: path.stat().st_mtime)
 
 
-def run_one(runner, test, data):
-    stem = f"{test.name.replace('/', '_')}.{test.seed}"
-    target = data / f"{stem}.dat"
-    target.unlink(missing_ok=True)
-    command = test.command + [f"+verilator+coverage+file+{target}"]
-    status, output = runner.run_logged(command, runner.LOGS / f"{stem}.log", test.timeout)
-    reason = runner.judge(test, status, output)
-    return test, reason, target if target.exists() else None
-
-
-# REPORT
+# LINES AND BRANCHES
 def parse_info(path):
-    """{file: (lines found, lines hit, branches found, branches hit)} from an lcov file."""
+    """{file: [lines found, lines hit, branches found, branches hit]} from an lcov file."""
     figures = {}
     name = None
-    lines_found = lines_hit = branches_found = branches_hit = 0
     for raw in path.read_text().splitlines():
         if raw.startswith("SF:"):
-            name = raw[3:]
-            lines_found = lines_hit = branches_found = branches_hit = 0
-        elif raw.startswith("DA:"):
-            lines_found += 1
-            lines_hit += int(raw.split(",")[1]) > 0
-        elif raw.startswith("BRDA:"):
-            branches_found += 1
-            count = raw.split(",")[3]
-            branches_hit += count not in ("-", "0")
-        elif raw == "end_of_record" and name:
-            figures[name] = (lines_found, lines_hit, branches_found, branches_hit)
+            name = relative(raw[3:])
+            figures.setdefault(name, [0, 0, 0, 0])
+        elif raw.startswith("DA:") and name:
+            figures[name][0] += 1
+            figures[name][1] += int(raw.split(",")[1]) > 0
+        elif raw.startswith("BRDA:") and name:
+            figures[name][2] += 1
+            figures[name][3] += raw.split(",")[3] not in ("-", "0")
+        elif raw == "end_of_record":
             name = None
     return figures
 
@@ -99,95 +72,138 @@ def percent(hit, found):
     return 100.0 * hit / found if found else 100.0
 
 
+def report_lines(info, rules, shipped):
+    problems = []
+    figures = parse_info(info)
+    totals = [0, 0, 0, 0]
+    print(f"{'file':32} {'lines':>16} {'branches':>16}")
+    for name in sorted(shipped):
+        reason = next((why for glob, why in rules if fnmatch.fnmatch(name, glob)), None)
+        if reason:
+            print(f"{name:32} excluded")
+            continue
+        # Every shipped file is compiled into the top-level harness, so a file missing here
+        # holds no statement (a package of types, say).
+        if name not in figures:
+            print(f"{name:32} no coverage points")
+            continue
+        figure = figures[name]
+        totals = [a + b for a, b in zip(totals, figure)]
+        line_percent = percent(figure[1], figure[0])
+        branch_percent = percent(figure[3], figure[2])
+        low = " low" if min(line_percent, branch_percent) < MINIMUM else ""
+        print(f"{name:32} {line_percent:6.1f}% {figure[1]:>4}/{figure[0]:<4} "
+              f"{branch_percent:6.1f}% {figure[3]:>4}/{figure[2]:<4}{low}")
+    line_percent = percent(totals[1], totals[0])
+    branch_percent = percent(totals[3], totals[2])
+    print(f"{'total':32} {line_percent:6.1f}% {totals[1]:>5}/{totals[0]:<5}"
+          f"{branch_percent:6.1f}% {totals[3]:>5}/{totals[2]:<5}")
+    for glob, why in rules:
+        print(f"excluded {glob}: {why}")
+    if line_percent < MINIMUM or branch_percent < MINIMUM:
+        problems.append(f"below {MINIMUM:.0f}% (lines {line_percent:.1f}%, "
+                        f"branches {branch_percent:.1f}%)")
+    return problems
+
+
+# TEST-PLAN COVER POINTS
+def report_points(files, binary):
+    problems = []
+    totals = {}
+    names = None
+    for path in files:
+        counts = {}
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) != 3 or fields[0] != "cover" or not fields[2].isdigit():
+                problems.append(f"{path.name}: bad line '{line}'")
+                continue
+            counts[fields[1]] = int(fields[2])
+        if names is None:
+            names = set(counts)
+        elif set(counts) != names:
+            problems.append(f"{path.name} lists other points than {files[0].name}")
+        for name, count in counts.items():
+            totals[name] = totals.get(name, 0) + count
+
+    expected = set()
+    if (ROOT / binary).is_file():
+        listed = subprocess.run([str(ROOT / binary), "+cover_list"], stdout=subprocess.PIPE,
+                                text=True, cwd=ROOT)
+        expected = set(listed.stdout.split()) if listed.returncode == 0 else set()
+    if not expected:
+        problems.append(f"no point list from {relative(str(binary))} +cover_list")
+    for name in sorted(expected - set(totals)):
+        problems.append(f"cover point {name} is in no cover file")
+    never = sorted(name for name, count in totals.items() if count == 0)
+    print(f"cover points: {len(totals) - len(never)} of {len(totals)} hit over {len(files)} runs")
+    for name in never:
+        problems.append(f"cover point {name} never hit")
+    return problems
+
+
 def main():
     parser = argparse.ArgumentParser(
-        description="Line and branch coverage of the RTL over the unit and top-level tests.")
-    parser.add_argument("--build", default="build/cov", help="folder for builds and counts")
-    parser.add_argument("--jobs", type=int, default=2, help="Verilator jobs per build")
-    parser.add_argument("--parallel", type=int, default=2, help="tests run at once")
-    parser.add_argument("--merge-only", action="store_true", help="report the counts already run")
-    parser.add_argument("--units", nargs="*", help="only these unit tests (a partial run)")
-    parser.add_argument("--no-top", action="store_true", help="skip the top level (a partial run)")
+        description="Line and branch coverage of the RTL and the test plan's cover points, over the "
+        "counts that the tests wrote with dv/run_tests.py --coverage.")
+    parser.add_argument("--build", default="build/cov", help="folder that holds data/")
+    parser.add_argument("--jobs", type=int, help="passed to dv/run_tests.py")
+    parser.add_argument("--binary", help="top-level harness that lists the cover points")
     args = parser.parse_args()
 
     build = (ROOT / args.build).resolve()
     data = build / "data"
-    data.mkdir(parents=True, exist_ok=True)
-    rules = read_exclusions()
-    runner = load_runner(build, args.jobs)
+    runner = load_runner(build)
+
+    # RUNS
+    # Counts that make test left are used as they are, so the tests run once in CI.
+    if not list(data.glob("*.dat")):
+        jobs = ["--jobs", str(args.jobs)] if args.jobs else []
+        subprocess.run([sys.executable, str(ROOT / "dv/run_tests.py"), *jobs,
+                        "--coverage", str(build)], cwd=ROOT)
+    unit, _ = runner.unit_tests([])
+    top, _ = runner.top_tests([])
     problems = []
-
-    if not args.merge_only:
-        for old in data.glob("*.dat"):
-            old.unlink()
-        tests, builds = testbenches(runner, build, args.jobs, not args.no_top, args.units)
-        keys = sorted({test.build_key for test in tests}, key=lambda k: (k == "top", k))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-            for key in keys:
-                if not build_one(runner, build, key, builds[key]):
-                    problems.append(f"build {key} failed")
-                    continue
-                runnable = [test for test in tests if test.build_key == key]
-                for test, reason, target in pool.map(lambda t: run_one(runner, t, data),
-                                                     runnable):
-                    verdict = "PASS" if reason is None else f"FAIL ({reason})"
-                    print(f"{verdict:6} {test.label}"
-                          f"{'' if target else '  (no counts written)'}", flush=True)
-                    if target is None:
-                        problems.append(f"{test.label} wrote no counts")
-
-    # MERGE
-    counts = sorted(str(path) for path in data.glob("*.dat"))
+    counts = []
+    covers = []
+    for test in unit + top:
+        stem = f"{test.name.replace('/', '_')}.{test.seed}"
+        target = data / f"{stem}.dat"
+        if target.exists():
+            counts.append(target)
+        else:
+            problems.append(f"{test.label} wrote no counts")
+        if test in top:
+            cover = data / f"{stem}.cover"
+            if cover.exists():
+                covers.append(cover)
+            else:
+                problems.append(f"{test.label} wrote no cover file")
     if not counts:
         print("coverage: no counts found")
         return 1
+    source = newest_source()
+    oldest = min(counts, key=lambda path: path.stat().st_mtime)
+    if source.stat().st_mtime > oldest.stat().st_mtime:
+        problems.append(f"{relative(str(source))} changed after {oldest.name} was written")
+
+    # MERGE
     merged = build / "merged.dat"
     info = build / "merged.info"
-    subprocess.run(["verilator_coverage", "--write", str(merged), *counts], check=True)
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, counts)], check=True)
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
 
     # FIGURES
-    totals = [0, 0, 0, 0]
-    excluded = set()
-    print(f"{'file':32} {'lines':>14} {'branches':>14}")
-    for name, figure in sorted(parse_info(info).items()):
-        path = Path(name)
-        relative = str(path.relative_to(ROOT)) if path.is_absolute() else name
-        if not relative.startswith("rtl/"):
-            continue
-        reason = next((why for glob, why in rules if fnmatch.fnmatch(relative, glob)), None)
-        if reason:
-            excluded.add(relative)
-            continue
-        lines_found, lines_hit, branches_found, branches_hit = figure
-        totals = [a + b for a, b in zip(totals, figure)]
-        print(f"{relative:32} {percent(lines_hit, lines_found):6.1f}% "
-              f"{lines_hit:>4}/{lines_found:<4} {percent(branches_hit, branches_found):6.1f}% "
-              f"{branches_hit:>4}/{branches_found:<4}")
-    line_percent = percent(totals[1], totals[0])
-    branch_percent = percent(totals[3], totals[2])
-    print(f"{'total':32} {line_percent:6.1f}% {totals[1]:>4}/{totals[0]:<4}"
-          f" {branch_percent:6.1f}% {totals[3]:>4}/{totals[2]:<4}")
-    if excluded:
-        print(f"excluded: {' '.join(sorted(excluded))}")
-
-    shipped = {line.strip() for line in (ROOT / "rtl/sbm_top.f").read_text().splitlines()}
-    seen = {str(Path(n).relative_to(ROOT)) if Path(n).is_absolute() else n
-            for n in parse_info(info)}
-    missing = sorted(f for f in shipped if re.match(r"rtl/.*\.sv$", f) and f not in seen
-                     and not f.endswith("_pkg.sv"))
-    if missing:
-        problems.append(f"no counts at all for {' '.join(missing)}")
+    shipped = {line.strip() for line in (ROOT / "rtl/sbm_top.f").read_text().splitlines()
+               if line.strip().endswith(".sv")}
+    print(f"{len(counts)} runs merged")
+    problems += report_lines(info, read_exclusions(), shipped)
+    if top:
+        problems += report_points(covers, Path(args.binary or top[0].command[0]))
 
     for problem in problems:
         print(f"coverage: {problem}")
-    if args.units or args.no_top or args.merge_only:
-        problems.append("partial run, so no verdict")
-    short = line_percent < MINIMUM or branch_percent < MINIMUM
-    if short:
-        print(f"coverage: below {MINIMUM:.0f}% (lines {line_percent:.1f}%, "
-              f"branches {branch_percent:.1f}%)")
-    return 1 if short or problems else 0
+    return 1 if problems else 0
 
 
 if __name__ == "__main__":
