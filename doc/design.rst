@@ -10,26 +10,27 @@ Units
 Every unit runs on ``clk``. The reset input is synchronized once in ``sbm_rst_sync`` and drives the
 asynchronous reset of every control flop.
 
-=====================  =========  ==============================================================
-Unit                   Instances  Owns
-=====================  =========  ==============================================================
-``sbm_axi_port``       4          AXI channels, burst split, strobes, B order, per-ID R order
-``sbm_addr_map``       8          Bit-select decode and XOR bank hash, one per port and direction
-``sbm_port_arb``       4          Two grants per cycle into one queue, credits, QoS and urgency
-``sbm_pc``             2          One pseudo-channel engine (the six units below)
-``sbm_read_queue``     2          Read CAM, payload, RAW wait and forward flags
-``sbm_write_queue``    2          Write CAM, payload, write data buffer, RAW lookup
-``sbm_reorder_cam``    4          Self-compacting age-ordered CAM inside each queue
-``sbm_page_policy``    2          Hit updates, page match, auto-precharge, bypass counts
-``sbm_bank_timing``    2          Bank state and every inter-command constraint
-``sbm_scheduler``      2          Column and row picks, batching, command and data pipeline
-``sbm_refresh``        2          Per-bank and all-bank refresh, debt, pull-in
-``sbm_read_return``    1          Read data assembly and the return buffers
-``sbm_init_power``     1          Init table, power-down, self-refresh
-``sbm_regs``           1          APB4 registers and counters
-``sbm_dfi_mux``        1          Places both pseudo-channels on the four DFI phases
-``sbm_ram_1r1w``       many       RAM wrapper, flops or register-file macros
-=====================  =========  ==============================================================
+=======================  =========  ==============================================================
+Unit                     Instances  Owns
+=======================  =========  ==============================================================
+``sbm_axi_port``         4          AXI channels, burst split, strobes, B order, per-ID R order
+``sbm_addr_map``         8          Bit-select decode and XOR bank hash, one per port and direction
+``sbm_port_arb``         4          Two grants per cycle into one queue, credits, QoS and urgency
+``sbm_pc``               2          One pseudo-channel engine (the six units below)
+``sbm_read_queue``       2          Read CAM, payload, RAW wait and forward flags
+``sbm_write_queue``      2          Write CAM, payload, write data buffer, RAW lookup
+``sbm_reorder_cam``      4          Self-compacting age-ordered CAM inside each queue
+``sbm_page_policy``      2          Hit updates, page match, auto-precharge, bypass counts
+``sbm_bank_timing``      2          Bank state and every inter-command constraint
+``sbm_scheduler``        2          Column and row picks, batching, command and data pipeline
+``sbm_refresh``          2          Per-bank and all-bank refresh, debt, pull-in
+``sbm_read_return``      1          Read data assembly and the return buffers
+``sbm_read_return_pc``   2          Tag, forward and beat FIFOs of one pseudo-channel
+``sbm_init_power``       1          Init table, power-down, self-refresh
+``sbm_regs``             1          APB4 registers and counters
+``sbm_dfi_mux``          1          Places both pseudo-channels on the four DFI phases
+``sbm_ram_1r1w``         many       RAM wrapper, flops or register-file macros
+=======================  =========  ==============================================================
 
 Data flow
 ---------

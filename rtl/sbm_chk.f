@@ -11,5 +11,6 @@ rtl/chk/sbm_port_arb_chk.sv
 rtl/chk/sbm_apb_chk.sv
 rtl/chk/sbm_init_power_chk.sv
 rtl/chk/sbm_dfi_power_chk.sv
+rtl/chk/sbm_read_return_pc_chk.sv
 rtl/chk/sbm_read_return_chk.sv
 rtl/chk/sbm_bypass_bound_chk.sv

@@ -1,4 +1,4 @@
-// Read data assembly and return buffers of both pseudo-channels.
+// Read return of both pseudo-channels and the return buffers of the ports.
 module sbm_read_return
   import sbm_pkg::*;
 (
@@ -18,306 +18,26 @@ module sbm_read_return
     output logic      [NUM_PORTS-1:0][ AXI_DATA_W-1:0]                  rr_port_read_data
 );
 
-  localparam int unsigned TAG_PTR_W = $clog2(RR_TAG_DEPTH);
-  localparam int unsigned TAG_COUNT_W = TAG_PTR_W + 1;
-  localparam int unsigned FWD_PTR_W = $clog2(RR_FWD_DEPTH);
-  localparam int unsigned FWD_COUNT_W = FWD_PTR_W + 1;
-  // Read data arrives a fixed time after issue and leaves one issue cycle per cycle, so at most
-  // about two issue cycles of beats wait here.
-  localparam int unsigned BEAT_DEPTH = 8;
-  localparam int unsigned BEAT_PTR_W = $clog2(BEAT_DEPTH);
-  localparam int unsigned BEAT_COUNT_W = BEAT_PTR_W + 1;
-  localparam int unsigned HALVES = NUM_PHASES + 1;  // a held half and four phases
-  localparam int unsigned HALF_COUNT_W = $clog2(HALVES + 1);
-
   logic [NUM_PC-1:0][NUM_PORTS-1:0]                  ram_wr_en;
   logic [NUM_PC-1:0][NUM_PORTS-1:0][RBUF_SLOT_W-1:0] ram_wr_slot;
   logic [NUM_PC-1:0][NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_wr_data;
   logic [NUM_PC-1:0][NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_rd_data;
 
+  // PSEUDO-CHANNELS
   for (genvar c = 0; c < NUM_PC; c++) begin : g_pc
-
-    // TAG FIFO
-    // One entry per issue cycle holds both column slots, so the reads of one issue cycle are
-    // written to the return buffer together and always in different port partitions.
-    rd_issue_t [COL_SLOTS-1:0] tag_mem_q[RR_TAG_DEPTH];
-    logic [TAG_PTR_W-1:0] tag_wr_ptr_q;
-    logic [TAG_PTR_W-1:0] tag_rd_ptr_q;
-    logic [TAG_COUNT_W-1:0] tag_count_q;
-    logic tag_push;
-    logic tag_pop;
-    rd_issue_t [COL_SLOTS-1:0] tag_head;
-
-    assign tag_push = pc_rd_issue[c][0].valid || pc_rd_issue[c][1].valid;
-    assign tag_head = tag_mem_q[tag_rd_ptr_q];
-
-    always_ff @(posedge clk) begin
-      if (tag_push) begin
-        tag_mem_q[tag_wr_ptr_q] <= pc_rd_issue[c];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tag_wr_ptr_q <= '0;
-        tag_rd_ptr_q <= '0;
-        tag_count_q  <= '0;
-      end else begin
-        if (tag_push) begin
-          tag_wr_ptr_q <= tag_wr_ptr_q + TAG_PTR_W'(1);
-        end
-        if (tag_pop) begin
-          tag_rd_ptr_q <= tag_rd_ptr_q + TAG_PTR_W'(1);
-        end
-        if (tag_push != tag_pop) begin
-          tag_count_q <= tag_push ? tag_count_q + TAG_COUNT_W'(1) : tag_count_q - TAG_COUNT_W'(1);
-        end
-      end
-    end
-
-    // FORWARD DATA FIFO
-    logic [AXI_DATA_W-1:0] fwd_mem_q[RR_FWD_DEPTH];
-    logic [FWD_PTR_W-1:0] fwd_wr_ptr_q;
-    logic [FWD_PTR_W-1:0] fwd_rd_ptr_q;
-    logic [FWD_COUNT_W-1:0] fwd_count_q;
-    logic [COL_SLOTS-1:0] fwd_push;
-    logic [COL_SLOTS-1:0][FWD_PTR_W-1:0] fwd_push_ptr;
-    logic [1:0] fwd_push_count;
-    logic [1:0] fwd_pop_count;
-
-    assign fwd_push[0] = pc_rd_issue[c][0].valid && pc_rd_issue[c][0].fwd;
-    assign fwd_push[1] = pc_rd_issue[c][1].valid && pc_rd_issue[c][1].fwd;
-    assign fwd_push_ptr[0] = fwd_wr_ptr_q;
-    assign fwd_push_ptr[1] = fwd_wr_ptr_q + FWD_PTR_W'(fwd_push[0]);
-    assign fwd_push_count = 2'(fwd_push[0]) + 2'(fwd_push[1]);
-
-    for (genvar i = 0; i < RR_FWD_DEPTH; i++) begin : g_fwd_entry
-      always_ff @(posedge clk) begin
-        if (fwd_push[0] && (fwd_push_ptr[0] == FWD_PTR_W'(i))) begin
-          fwd_mem_q[i] <= pc_fwd_data[c][0];
-        end else if (fwd_push[1] && (fwd_push_ptr[1] == FWD_PTR_W'(i))) begin
-          fwd_mem_q[i] <= pc_fwd_data[c][1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        fwd_wr_ptr_q <= '0;
-        fwd_rd_ptr_q <= '0;
-        fwd_count_q  <= '0;
-      end else begin
-        if (fwd_push_count != 2'd0) begin
-          fwd_wr_ptr_q <= fwd_wr_ptr_q + FWD_PTR_W'(fwd_push_count);
-        end
-        if (fwd_pop_count != 2'd0) begin
-          fwd_rd_ptr_q <= fwd_rd_ptr_q + FWD_PTR_W'(fwd_pop_count);
-        end
-        if (fwd_push_count != fwd_pop_count) begin
-          fwd_count_q <= fwd_count_q + FWD_COUNT_W'(fwd_push_count) - FWD_COUNT_W'(fwd_pop_count);
-        end
-      end
-    end
-
-    // DFI READ DATA CAPTURE
-    logic [NUM_PHASES-1:0] dfi_valid_q;
-    logic [NUM_PHASES-1:0][DFI_DATA_W-1:0] dfi_data_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        dfi_valid_q <= '0;
-      end else begin
-        dfi_valid_q <= mux_rddata_valid[c];
-      end
-    end
-
-    for (genvar j = 0; j < NUM_PHASES; j++) begin : g_capture
-      always_ff @(posedge clk) begin
-        if (mux_rddata_valid[c][j]) begin
-          dfi_data_q[j] <= mux_rddata[c][j];
-        end
-      end
-    end
-
-    // BEAT ASSEMBLY
-    // Valid phases are packed behind the half held from the last cycle. Every two halves make a
-    // beat, low bytes first, and an odd half is held for the next cycle.
-    logic half_valid_q;
-    logic [DFI_DATA_W-1:0] half_data_q;
-    logic [NUM_PHASES-1:0][HALF_COUNT_W-1:0] half_pos;
-    logic [HALF_COUNT_W-1:0] half_count;
-    logic [HALVES-1:0][DFI_DATA_W-1:0] half_list;
-    logic [1:0] beat_push_count;
-    logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] beat_push_data;
-
-    always_comb begin
-      half_count = HALF_COUNT_W'(half_valid_q);
-      for (int j = 0; j < NUM_PHASES; j++) begin
-        half_pos[j] = half_count;
-        half_count  = half_count + HALF_COUNT_W'(dfi_valid_q[j]);
-      end
-    end
-
-    always_comb begin
-      half_list = '0;
-      half_list[0] = half_valid_q ? half_data_q : '0;
-      for (int k = 0; k < HALVES; k++) begin
-        for (int j = 0; j < NUM_PHASES; j++) begin
-          if (dfi_valid_q[j] && (half_pos[j] == HALF_COUNT_W'(k))) begin
-            half_list[k] = half_list[k] | dfi_data_q[j];
-          end
-        end
-      end
-    end
-
-    assign beat_push_count   = 2'(half_count >> 1);
-    assign beat_push_data[0] = {half_list[1], half_list[0]};
-    assign beat_push_data[1] = {half_list[3], half_list[2]};
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        half_valid_q <= 1'b0;
-      end else begin
-        half_valid_q <= half_count[0];
-      end
-    end
-
-    logic [DFI_DATA_W-1:0] half_odd;
-
-    always_comb begin
-      case (half_count)
-        HALF_COUNT_W'(1): half_odd = half_list[0];
-        HALF_COUNT_W'(3): half_odd = half_list[2];
-        default: half_odd = half_list[4];
-      endcase
-    end
-
-    always_ff @(posedge clk) begin
-      if (half_count[0]) begin
-        half_data_q <= half_odd;
-      end
-    end
-
-    // BEAT FIFO
-    logic [AXI_DATA_W-1:0] beat_mem_q[BEAT_DEPTH];
-    logic [BEAT_PTR_W-1:0] beat_wr_ptr_q;
-    logic [BEAT_PTR_W-1:0] beat_rd_ptr_q;
-    logic [BEAT_COUNT_W-1:0] beat_count_q;
-    logic [1:0] beat_pop_count;
-
-    for (genvar i = 0; i < BEAT_DEPTH; i++) begin : g_beat_entry
-      always_ff @(posedge clk) begin
-        if ((beat_push_count != 2'd0) && (beat_wr_ptr_q == BEAT_PTR_W'(i))) begin
-          beat_mem_q[i] <= beat_push_data[0];
-        end else if ((beat_push_count == 2'd2)
-                     && (beat_wr_ptr_q + BEAT_PTR_W'(1) == BEAT_PTR_W'(i))) begin
-          beat_mem_q[i] <= beat_push_data[1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        beat_wr_ptr_q <= '0;
-        beat_rd_ptr_q <= '0;
-        beat_count_q  <= '0;
-      end else begin
-        if (beat_push_count != 2'd0) begin
-          beat_wr_ptr_q <= beat_wr_ptr_q + BEAT_PTR_W'(beat_push_count);
-        end
-        if (beat_pop_count != 2'd0) begin
-          beat_rd_ptr_q <= beat_rd_ptr_q + BEAT_PTR_W'(beat_pop_count);
-        end
-        if (beat_push_count != beat_pop_count) begin
-          beat_count_q <= beat_count_q + BEAT_COUNT_W'(beat_push_count)
-              - BEAT_COUNT_W'(beat_pop_count);
-        end
-      end
-    end
-
-    // ISSUE-CYCLE WRITE-OUT
-    // The oldest issue cycle leaves when its DRAM beats are assembled. Forwarded data is already
-    // in its FIFO, since it arrived with the issue.
-    logic [COL_SLOTS-1:0] lane_dram;
-    logic [COL_SLOTS-1:0] lane_fwd;
-    logic [1:0] group_dram_count;
-    logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] lane_data;
-    logic [FWD_PTR_W-1:0] lane1_fwd_ptr;
-    logic [BEAT_PTR_W-1:0] lane1_beat_ptr;
-
-    assign lane_dram[0] = tag_head[0].valid && !tag_head[0].fwd;
-    assign lane_dram[1] = tag_head[1].valid && !tag_head[1].fwd;
-    assign lane_fwd[0] = tag_head[0].valid && tag_head[0].fwd;
-    assign lane_fwd[1] = tag_head[1].valid && tag_head[1].fwd;
-    assign group_dram_count = 2'(lane_dram[0]) + 2'(lane_dram[1]);
-
-    assign tag_pop = (tag_count_q != '0) && (beat_count_q >= BEAT_COUNT_W'(group_dram_count));
-    assign beat_pop_count = tag_pop ? group_dram_count : 2'd0;
-    assign fwd_pop_count = tag_pop ? 2'(lane_fwd[0]) + 2'(lane_fwd[1]) : 2'd0;
-
-    assign lane1_fwd_ptr = fwd_rd_ptr_q + FWD_PTR_W'(lane_fwd[0]);
-    assign lane1_beat_ptr = beat_rd_ptr_q + BEAT_PTR_W'(lane_dram[0]);
-    assign lane_data[0] = tag_head[0].fwd ? fwd_mem_q[fwd_rd_ptr_q] : beat_mem_q[beat_rd_ptr_q];
-    assign lane_data[1] = tag_head[1].fwd ? fwd_mem_q[lane1_fwd_ptr] : beat_mem_q[lane1_beat_ptr];
-
-    logic [COL_SLOTS-1:0] fill_valid_q;
-    logic [COL_SLOTS-1:0][PORT_W-1:0] fill_port_q;
-    logic [COL_SLOTS-1:0][RBUF_SLOT_W-1:0] fill_slot_q;
-    logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] fill_data_q;
-    logic [1:0] tag_credit_q;
-    logic [1:0] fwd_credit_q;
-
-    for (genvar l = 0; l < COL_SLOTS; l++) begin : g_fill_lane
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fill_valid_q[l] <= 1'b0;
-          fill_port_q[l]  <= '0;
-          fill_slot_q[l]  <= '0;
-        end else begin
-          fill_valid_q[l] <= tag_pop && tag_head[l].valid;
-          if (tag_pop && tag_head[l].valid) begin
-            fill_port_q[l] <= tag_head[l].port;
-            fill_slot_q[l] <= tag_head[l].slot;
-          end
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (tag_pop && tag_head[l].valid) begin
-          fill_data_q[l] <= lane_data[l];
-        end
-      end
-    end
-
-    // CREDITS
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tag_credit_q <= 2'd0;
-        fwd_credit_q <= 2'd0;
-      end else begin
-        tag_credit_q <= tag_pop ? 2'(tag_head[0].valid) + 2'(tag_head[1].valid) : 2'd0;
-        fwd_credit_q <= fwd_pop_count;
-      end
-    end
-
-    assign rr_tag_credit[c] = tag_credit_q;
-    assign rr_fwd_credit[c] = fwd_credit_q;
-
-    // RETURN BUFFER WRITE AND FILL NOTIFICATION
-    // The notification goes out with the RAM write, so a port reads the slot one cycle later at
-    // the earliest and never in the write cycle.
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_part_wr
-      logic lane0_hit;
-      logic lane1_hit;
-
-      assign lane0_hit = fill_valid_q[0] && (fill_port_q[0] == PORT_W'(p));
-      assign lane1_hit = fill_valid_q[1] && (fill_port_q[1] == PORT_W'(p));
-      assign ram_wr_en[c][p] = lane0_hit || lane1_hit;
-      assign ram_wr_slot[c][p] = lane0_hit ? fill_slot_q[0] : fill_slot_q[1];
-      assign ram_wr_data[c][p] = lane0_hit ? fill_data_q[0] : fill_data_q[1];
-      assign rr_fill_valid[p][c] = ram_wr_en[c][p];
-      assign rr_fill_slot[p][c] = ram_wr_slot[c][p];
-    end
+    sbm_read_return_pc u_pc (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .pc_rd_issue     (pc_rd_issue[c]),
+        .pc_fwd_data     (pc_fwd_data[c]),
+        .mux_rddata_valid(mux_rddata_valid[c]),
+        .mux_rddata      (mux_rddata[c]),
+        .rr_tag_credit   (rr_tag_credit[c]),
+        .rr_fwd_credit   (rr_fwd_credit[c]),
+        .ram_wr_en       (ram_wr_en[c]),
+        .ram_wr_slot     (ram_wr_slot[c]),
+        .ram_wr_data     (ram_wr_data[c])
+    );
   end
 
   // RETURN BUFFERS AND PORT READS
@@ -345,6 +65,11 @@ module sbm_read_return
           .rd_addr(port_rr_read_slot[p]),
           .rd_data(ram_rd_data[c][p])
       );
+
+      // The fill notification goes out with the RAM write, so a port reads the slot one cycle
+      // later at the earliest and never in the write cycle.
+      assign rr_fill_valid[p][c] = ram_wr_en[c][p];
+      assign rr_fill_slot[p][c]  = ram_wr_slot[c][p];
     end
 
     assign rr_port_read_data[p] = ram_rd_data[read_pc_q][p];

@@ -8,6 +8,7 @@ rtl/sbm_dfi_mux.sv
 rtl/sbm_addr_map.sv
 rtl/sbm_axi_port.sv
 rtl/sbm_port_arb.sv
+rtl/sbm_read_return_pc.sv
 rtl/sbm_read_return.sv
 rtl/sbm_reorder_cam.sv
 rtl/sbm_read_queue.sv
