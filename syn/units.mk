@@ -1,9 +1,10 @@
 # LAYOUT UNITS
-# Every unit under 40,000 cells after synthesis. The write queue, return buffer, engine and top
-# level are larger and have no size parameter, so they are timed only by the top-level synthesis.
+# Every unit under 40,000 cells after synthesis. The return buffer is laid out as one of its two
+# identical pseudo-channel halves. The write queue, engine and top level are larger and have no
+# size parameter, so they are timed only by the top-level synthesis.
 PNR_UNITS ?= sbm_addr_map sbm_refresh sbm_init_power sbm_dfi_mux sbm_bank_timing sbm_regs \
              port_arb_read port_arb_write sbm_axi_port write_cam sbm_scheduler \
-             sbm_read_queue sbm_page_policy
+             sbm_read_queue sbm_page_policy sbm_read_return_pc
 
 # The port arbiters take the payload widths of the top level, which are $bits(rd_access_t) and
 # $bits(wr_access_t) of the package.
@@ -17,6 +18,11 @@ PNR_PARAMS_port_arb_write := PAYLOAD_W=318 IS_WRITE=1
 PNR_MODULE_write_cam := sbm_reorder_cam
 PNR_PARAMS_write_cam := TRACK_STALE=1
 
+# The DFI mux registers about 2,300 port bits with no logic in between, so hold repair adds
+# more buffers than the unit has cells. It gets a sparser floorplan, because at the shared
+# utilization the rows filled before hold was met.
+PNR_FLOW_sbm_dfi_mux := CORE_UTILIZATION=25
+
 # Outputs that are qualified by a valid output and have no reset, left out of the check that
 # control outputs are known after reset
 PNR_PAYLOAD_sbm_addr_map := map_dram_addr map_decerr
@@ -27,3 +33,4 @@ PNR_PAYLOAD_sbm_dfi_mux := dfi_wrdata dfi_wrdata_mask mux_rddata
 PNR_PAYLOAD_sbm_regs := apb_prdata
 PNR_PAYLOAD_write_cam := cam_view cam_ptr cam_aux
 PNR_PAYLOAD_sbm_read_queue := rq_view rq_issue
+PNR_PAYLOAD_sbm_read_return_pc := ram_wr_slot ram_wr_data
