@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -21,11 +23,22 @@ UNIT_BUILD_TIMEOUT_S = 900
 TOP_BUILD_TIMEOUT_S = 2400
 UNIT_RUN_TIMEOUT_S = 120
 TOP_RUN_TIMEOUT_S = 300
-VERILATOR_JOBS = str(max(2, os.cpu_count() or 2))
+CORES = len(os.sched_getaffinity(0))
+VERILATOR_JOBS = "2"
+TIMES = LOGS / "times.json"
 
 # Unit testbenches run for seconds, so their C++ is built with little optimisation to save build
 # time. The top-level harness keeps the default, because its tests run long.
-UNIT_OPT = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+UNIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Clang where one is installed, because g++ took over 3 GB for one function of unit/pc. It takes
+# the coroutines of --timing from C++20, not from the flag that Verilator sets up for g++.
+CLANG = next(filter(None, map(shutil.which, ["clang++", "clang++-19", "clang++-14"])), None)
+UNIT_CXX = f"CXX={CLANG} LINK={CLANG} CFG_CXXFLAGS_COROUTINES=-std=c++20" if CLANG else ""
+
+# The coverage dump binds to sbm_top, so only the top build gets it.
+COVERAGE_FLAGS = ["--coverage-line", str(ROOT / "dv/coverage/coverage.vlt")]
+COVERAGE_TOP = [ROOT / "dv/coverage/sbm_coverage_dump.sv", ROOT / "dv/coverage/coverage_dump.cpp"]
 
 
 class Test:
@@ -105,14 +118,15 @@ def unit_tests(extra_flags):
                 "--assert",
                 "-j",
                 VERILATOR_JOBS,
-                *UNIT_OPT,
+                "-MAKEFLAGS",
+                f"{UNIT_OPT} {UNIT_CXX}".strip(),
                 *extra_flags,
                 "-f",
                 str(files.relative_to(ROOT)),
                 "--top-module",
                 f"tb_{name}",
                 "-Mdir",
-                str(mdir.relative_to(ROOT)),
+                str(mdir),
             ]
             if files.exists()
             else None
@@ -129,14 +143,15 @@ def unit_tests(extra_flags):
     return tests, builds
 
 
-def top_tests(extra_flags):
+def top_tests(extra_flags, jobs=2):
     """Tests of the top-level list; returns (tests, builds)."""
     entries = read_lines(TEST_LIST)
     if not entries:
         return [], {}
     key = "top"
     binary = BUILD / "top" / "sbm_tb"
-    command = ["make", "--no-print-directory", "tb-top"]
+    command = ["make", "--no-print-directory", "tb-top", f"TB_BUILD={BUILD / 'top'}",
+               f"TB_JOBS={jobs}"]
     if extra_flags:
         command.append("TB_VFLAGS=" + " ".join(extra_flags))
     builds = {key: command if TB_MAKE.exists() else None}
@@ -192,12 +207,24 @@ def main():
     parser.add_argument("--only", default="", help="run only the test of exactly this name")
     parser.add_argument("--vflags", default="", help="extra Verilator options for every build")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
-    parser.add_argument("--jobs", type=int, default=1, help="testbench builds run at once")
+    parser.add_argument("--jobs", type=int, default=CORES, help="cores to use for builds and runs")
+    parser.add_argument("--coverage", metavar="DIR", help="build with coverage, counts into DIR")
     args = parser.parse_args()
+    jobs = max(1, args.jobs)
 
+    # A coverage build goes into a folder of its own, because make would take a plain top
+    # harness as up to date.
+    global BUILD
     extra_flags = shlex.split(args.vflags)
+    top_flags = extra_flags
+    if args.coverage:
+        BUILD = (ROOT / args.coverage).resolve()
+        data = BUILD / "data"
+        data.mkdir(parents=True, exist_ok=True)
+        extra_flags = extra_flags + COVERAGE_FLAGS
+        top_flags = extra_flags + [str(path) for path in COVERAGE_TOP]
     unit, unit_builds = unit_tests(extra_flags)
-    top, top_builds = top_tests(extra_flags)
+    top, top_builds = top_tests(top_flags, jobs)
     tests = [t for t in unit + top if args.filter in t.name and args.only in ("", t.name)]
     builds = {**unit_builds, **top_builds}
     known = read_known_issues()
@@ -210,6 +237,15 @@ def main():
         print("no tests found")
         print("0 passed, 0 failed")
         return 1
+    if args.coverage:
+        if not args.filter and not args.only:
+            for old in [*data.glob("*.dat"), *data.glob("*.cover")]:
+                old.unlink()
+        for test in tests:
+            stem = data / f"{test.name.replace('/', '_')}.{test.seed}"
+            test.command.append(f"+verilator+coverage+file+{stem}.dat")
+            if test.build_key == "top":
+                test.command.append(f"+cover_file={stem}.cover")
 
     # BUILDS
     build_failure = {}
@@ -221,11 +257,13 @@ def main():
         status, _ = run_logged(builds[key], build_log(key), timeout)
         return key, status, time.monotonic() - start
 
-    keys = sorted({t.build_key for t in tests}, key=lambda k: (k == "top", k))
+    # The top build goes first because it takes longest, and it uses every core on its own.
+    # Unit builds take two cores each, alongside it.
+    keys = sorted({t.build_key for t in tests}, key=lambda k: (k != "top", k))
     for key in keys:
         if builds[key] is None:
             build_failure[key] = "no build description (files.f or tb.mk) found"
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         for key, status, seconds in pool.map(build, [k for k in keys if builds[k] is not None]):
             print(f"build {key}: {'ok' if status == 0 else 'FAILED'} ({seconds:.1f} s)")
             if status != 0:
@@ -234,31 +272,38 @@ def main():
             sys.stdout.flush()
 
     # RUNS
-    passed = failed = known_failed = 0
-    for test in tests:
+    def run(test):
         log = LOGS / f"{test.name.replace('/', '_')}.{test.seed}.log"
         start = time.monotonic()
         if test.build_key in build_failure:
-            reason = build_failure[test.build_key]
-            log = build_log(test.build_key)
-        else:
-            status, output = run_logged(test.command, log, test.timeout)
-            reason = judge(test, status, output)
-        seconds = time.monotonic() - start
+            return test, build_failure[test.build_key], build_log(test.build_key), 0.0
+        status, output = run_logged(test.command, log, test.timeout)
+        return test, judge(test, status, output), log, time.monotonic() - start
 
-        if reason is None:
-            passed += 1
-            note = "  (listed as a known issue, now passes)" if test.name in known else ""
-            print(f"PASS   {test.label:40s} {seconds:6.1f} s{note}")
-        elif test.name in known:
-            known_failed += 1
-            print(f"KNOWN  {test.label:40s} {reason}: {known[test.name]}")
-        else:
-            failed += 1
-            print(f"FAIL   {test.label:40s} {reason}, log {log.relative_to(ROOT)}")
+    # Longest first, by the times of the last run, so that no long test starts at the end.
+    times = json.loads(TIMES.read_text()) if TIMES.exists() else {}
+    order = sorted(tests, key=lambda t: -times.get(t.label, TOP_RUN_TIMEOUT_S))
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test, reason, log, seconds in (f.result() for f in concurrent.futures.as_completed(
+                [pool.submit(run, t) for t in order])):
             if test.build_key not in build_failure:
-                print_tail(log)
-        sys.stdout.flush()
+                times[test.label] = round(seconds, 1)
+            if reason is None:
+                passed += 1
+                note = "  (listed as a known issue, now passes)" if test.name in known else ""
+                print(f"PASS   {test.label:40s} {seconds:6.1f} s{note}")
+            elif test.name in known:
+                known_failed += 1
+                print(f"KNOWN  {test.label:40s} {reason}: {known[test.name]}")
+            else:
+                failed += 1
+                print(f"FAIL   {test.label:40s} {reason}, log {log.relative_to(ROOT)}")
+                if test.build_key not in build_failure:
+                    print_tail(log)
+            sys.stdout.flush()
+    TIMES.parent.mkdir(parents=True, exist_ok=True)
+    TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
     print(f"{passed} passed, {failed} failed, {known_failed} known")
     if build_failure and not passed:
