@@ -3,18 +3,26 @@ import argparse
 import concurrent.futures
 import importlib.util
 import json
+import os
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from draw import ROOT, read_table, write_table  # noqa: E402
 
-COPY = ["rtl", "dv", "Makefile", "tools"]
+COPY = ["rtl", "dv", "Makefile", "tools", "syn"]
 CI_UNITS = ROOT / "dv/mutants/ci_units.txt"
 MAX_WAIVED = 2
 BUILD_TIMEOUT_S = 0  # raised by --build-timeout on a loaded machine
+CORES = len(os.sched_getaffinity(0))
+TOP_BUILD = threading.Lock()  # one top harness build at a time
+
+# Faulty copies are built with little C++ optimisation, the top harness too. No optimisation at all
+# made unit/bank_timing run twelve times slower, into the run time-out.
+LOW_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 
 # COPIES
@@ -93,14 +101,16 @@ def load_runner(tree, jobs):
     runner = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(runner)
     runner.VERILATOR_JOBS = str(jobs)
+    runner.UNIT_OPT = LOW_OPT
     return runner
 
 
-def run_test(tree, test_name, jobs):
-    """Outcome per seed: {seed: 'pass' | 'fail' | 'timeout'}, or a string for a failed build."""
+def run_test(tree, test_name, jobs, reference=None):
+    """Outcome per seed: {seed: 'pass' | 'fail' | 'timeout'}, or a string for a failed build.
+    Against a reference, only the seeds that passed there run, up to the first that fails."""
     runner = load_runner(tree, jobs)
     unit, unit_builds = runner.unit_tests([])
-    top, top_builds = runner.top_tests([])
+    top, top_builds = runner.top_tests([], jobs)
     builds = {**unit_builds, **top_builds}
     tests = [test for test in unit + top if test.name == test_name]
     if not tests:
@@ -111,17 +121,27 @@ def run_test(tree, test_name, jobs):
     (runner.BUILD / key).parent.mkdir(parents=True, exist_ok=True)
     limit = runner.TOP_BUILD_TIMEOUT_S if key == "top" else runner.UNIT_BUILD_TIMEOUT_S
     limit = max(limit, BUILD_TIMEOUT_S)
-    status, output = runner.run_logged(builds[key], runner.build_log(key), limit)
+    command = builds[key]
+    if key == "top":
+        command = command + [f"TB_MAKEFLAGS={LOW_OPT}"]
+        with TOP_BUILD:
+            status, output = runner.run_logged(command, runner.build_log(key), limit)
+    else:
+        status, output = runner.run_logged(command, runner.build_log(key), limit)
     if status != 0:
         return "timeout" if "timeout after" in output else "build-error"
     seeds = {}
     for test in tests:
+        if reference is not None and reference.get(test.seed) != "pass":
+            continue
         log = runner.LOGS / f"{test.name.replace('/', '_')}.{test.seed}.log"
         status, output = runner.run_logged(test.command, log, test.timeout)
         if status == -1 and "timeout after" in output:
             seeds[test.seed] = "timeout"
         else:
             seeds[test.seed] = "pass" if runner.judge(test, status, output) is None else "fail"
+        if reference is not None and seeds[test.seed] == "fail":
+            break
     return seeds
 
 
@@ -153,7 +173,7 @@ def judge(reference, seeds):
     return "survived"
 
 
-def run_row(row, build, jobs, keep, revision):
+def run_row(row, build, jobs, keep, revision, reference):
     tree = build / row["id"]
     make_tree(tree, revision)
     placed = apply(row, tree)
@@ -162,18 +182,17 @@ def run_row(row, build, jobs, keep, revision):
         return "line-gone"
     if placed != row["file"]:
         print(f"{row['id']} line moved to {placed}", flush=True)
-    seeds = run_test(tree, row["test"], jobs)
+    seeds = run_test(tree, row["test"], jobs, reference)
     if not keep:
         shutil.rmtree(tree, ignore_errors=True)
     return seeds
 
 
 # CI takes a kill, or a survivor noted as proved equivalent ("equivalent: proof") or waived
-# ("waived: reason") in the note column. A survivor noted "known: reason" is a listed weakness of
-# the tests: it is reported on every run but does not fail CI, like a listed known issue.
+# ("waived: reason") in the note column.
 def accepted(row):
     return row["status"] == "killed" or (
-        row["status"] == "survived" and row["note"].startswith(("waived:", "equivalent:", "known:")))
+        row["status"] == "survived" and row["note"].startswith(("waived:", "equivalent:")))
 
 
 def main():
@@ -183,8 +202,8 @@ def main():
     parser.add_argument("--id", nargs="*", help="run only these rows")
     parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
     parser.add_argument("--build", default="build/mutants", help="folder for the copies")
-    parser.add_argument("--jobs", type=int, default=2, help="Verilator jobs per build")
-    parser.add_argument("--parallel", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--jobs", type=int, default=1, help="Verilator jobs per build")
+    parser.add_argument("--parallel", type=int, default=CORES, help="mutants run at once")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
     parser.add_argument("--build-timeout", type=int, default=0, help="seconds a build may take")
@@ -229,7 +248,8 @@ def main():
 
     # MUTANTS
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        futures = {pool.submit(run_row, row, build, args.jobs, args.keep, args.revision): row
+        futures = {pool.submit(run_row, row, build, args.jobs, args.keep, args.revision,
+                               references[row["test"]]): row
                    for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
@@ -242,9 +262,6 @@ def main():
 
     # SUMMARY
     failed = [row for row in selected if not accepted(row)]
-    for row in selected:
-        if row["status"] == "survived" and row["note"].startswith("known:"):
-            print(f"mutants: {row['id']} survived, listed as known ({row['note'][6:].strip()})")
     for row in failed:
         print(f"mutants: {row['id']} {row['status']} ({row['file']}: {row['old']})")
     if args.record:
