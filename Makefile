@@ -8,7 +8,7 @@ BUILD := build
 VERILATOR ?= verilator
 SLANG ?= slang
 PYTHON ?= python3
-JOBS ?= 1
+JOBS ?= $(shell nproc)
 
 # Testbench-only Verilator waivers, each with its reason
 TB_VFLAGS :=
@@ -16,7 +16,7 @@ TB_VFLAGS :=
 include tools/tools.mk
 include $(wildcard dv/tb/tb.mk)
 
-.PHONY: all lint test elab model formal mutants coverage synth pnr clean
+.PHONY: all lint test elab model formal mutants coverage synth gate pnr clean
 
 all: lint test elab
 
@@ -31,7 +31,7 @@ lint:
 
 # TESTS
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --vflags "$(TB_VFLAGS)"
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage $(BUILD)/cov --vflags "$(TB_VFLAGS)"
 
 # ELABORATION
 elab:
@@ -43,12 +43,15 @@ model:
 	bash model/run.sh $(BUILD)/model
 
 # PROOFS
+# The checkers that restate the proven properties then run in the simulator, and both steps
+# run even when the first one fails.
 formal:
-	bash formal/run.sh $(BUILD)/formal
+	status=0; bash formal/run.sh $(BUILD)/formal || status=1; \
+	$(SIM_ASSERT_CMD) || status=1; exit $$status
 
 # PLANTED FAULTS
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --parallel 2 --jobs 1
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --parallel $(JOBS) --jobs 1
 
 # COVERAGE
 coverage:
@@ -58,6 +61,20 @@ coverage:
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD)
+
+# GATE LEVEL
+# Runs on the netlist of make synth. The payload outputs are qualified by a valid output and
+# hold no reset, so they are left out of the check after reset.
+GATE_TEST ?= single_write_read
+GATE_SEED ?= 1
+TOP_PAYLOAD := axi_rid axi_rdata axi_rresp axi_rlast dfi_wrdata dfi_wrdata_mask apb_prdata
+
+gate:
+	@mkdir -p $(GATE_BUILD)
+	$(GATE_TB_CMD)
+	$(GATE_BUILD)/tb/sbm_tb +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(GATE_SEED)
+	$(GATE_RESET_CMD)
 
 # LAYOUT, UNIT BY UNIT
 pnr:
