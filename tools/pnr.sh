@@ -11,7 +11,8 @@ cores=${PNR_CORES:-2}
 layout_exe=$(command -v laypnr)
 flow_args="DESIGN_CONFIG=$root/syn/config.mk WORK_HOME=$out DESIGN_NAME=$unit \
   SYNTH_NETLIST_FILES=$out/synth/$unit.v OPENROAD_EXE=$layout_exe NUM_CORES=$cores \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1 POST_CTS_TCL=$root/tools/cts_hook.tcl PNR_SYN_DIR=$root/syn"
+  PNR_ALIGN_VIRTUAL_CLOCKS=1 POST_CTS_TCL=$root/tools/cts_hook.tcl PNR_SYN_DIR=$root/syn \
+  ${PNR_FLOW:-}"
 results=$out/results/asap7/$unit/base
 status=0
 

@@ -14,7 +14,7 @@ status=0
 for bench in $benches; do
   for seed in $(grep -v '^\s*#' "dv/unit/$bench/seeds.txt"); do
     log=$out/${bench}_$seed.log
-    poppy sim -f "dv/unit/$bench/files.f" --top "tb_$bench" --seed "$seed" "+seed=$seed" --threads 1 > "$log" 2>&1
+    timeout 900 poppy sim -f "dv/unit/$bench/files.f" --top "tb_$bench" --seed "$seed" "+seed=$seed" --threads 1 > "$log" 2>&1
     code=$?
     summary=$(grep -E "^$bench: [0-9]+ checks, [0-9]+ errors" "$log" | tail -1)
     if [ $code -eq 0 ] && echo "$summary" | grep -q ' 0 errors'; then

@@ -10,4 +10,8 @@ ELAB_MACRO_CMD = $(GATESYN) lint --top $(TOP) $(ELAB_RULES) -D SBM_SYNTH_MACROS 
 # Synthesis at the slow corner with the register-file macros
 SYNTH_CMD = $(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) syn/$(TOP).sdc $(BUILD)/synth
 
+# Simulator runs of the unit testbenches that bind the checkers of the formal properties
+SIM_ASSERT_CMD = sh tools/sim_assertions.sh $(BUILD)/sim_assertions reorder_cam pc
+
 include tools/layout.mk
+include tools/gate.mk

@@ -1,0 +1,72 @@
+#!/bin/sh
+# Proof that a planted fault leaves its unit unchanged.
+# Usage: tools/mutant_equiv.sh MODULE GOLD_TREE GATE_TREE OUT_DIR
+set -u
+
+unit=$1
+gold=$(realpath "$2")
+gate=$(realpath "$3")
+out=$(realpath -m "$4")
+root=$(pwd)
+cores=${EQUIV_CORES:-2}
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+
+# SOURCES
+# Both copies take the top-level file list, rewritten to point into their own tree.
+rm -rf "$out"
+mkdir -p "$out/eq/in"
+for side in gold gate; do
+  tree=$gold
+  [ $side = gate ] && tree=$gate
+  grep -v -e '^\s*$' -e '^\s*#' -e '^\s*//' "$tree/rtl/sbm_top.f" | sed "s#^#$tree/#" > "$out/$side.f"
+done
+
+# NETLIST OF THE FAULTY COPY
+SYNTH_THREADS=$cores gatesyn tools/synth.tcl "$unit" "$out/gate.f" syn/sbm_unit.sdc "$out/synth" \
+  > "$out/synth.log" 2>&1 || { echo "$unit: synthesis of the faulty copy failed"; exit 1; }
+
+# REFERENCE OF THE UNCHANGED COPY
+gatesyn ref --top "$unit" --ignore-assertions -D SBM_SYNTH_MACROS=1 \
+  --findings "$out/eq/in/findings.txt" -o "$out/eq/in/ref.v" $(cat "$out/gold.f") \
+  > "$out/ref.log" 2>&1 || { echo "$unit: reference of the unchanged copy failed"; exit 1; }
+
+# The checker refuses inputs in its working folder, so they go one folder below it.
+cp "$out/synth/$unit.v" "$out/eq/in/net.v"
+cp -r "$out/synth/stages" "$out/eq/in/stages"
+libs=
+for lib in "$lib_dir"/asap7sc7p5t_AO_RVT_SS_nldm_*.lib* "$lib_dir"/asap7sc7p5t_INVBUF_RVT_SS_nldm_*.lib* \
+    "$lib_dir"/asap7sc7p5t_OA_RVT_SS_nldm_*.lib* "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib* \
+    "$lib_dir"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_*.lib* "$lib_dir"/fakeregfile_64x64.lib \
+    "$lib_dir"/fakeregfile_128x64.lib; do
+  name=$(basename "$lib" .gz)
+  case $lib in
+    *.gz) gzip -dc "$lib" > "$out/eq/in/$name" ;;
+    *) cp "$lib" "$out/eq/in/$name" ;;
+  esac
+  libs="$libs${libs:+, }'in/$name'"
+done
+
+# CHECK
+# Mode replace: every power-up of the faulty netlist must act as some power-up of the unchanged
+# RTL, and an unknown of the reference may not be chosen to hide a difference.
+cat > "$out/eq/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$libs]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+threads: $cores
+budget_wall_s: ${EQUIV_WALL_S:-3600}
+JOB
+cd "$out/eq" && eqcheck --config job.yaml > eqcheck.log 2>&1
+status=$?
+cd "$root"
+verdict=$(sed -n 's/^.*Verdict: \([A-Z_]*\).*$/\1/p' "$out/eq/eqcheck.log" | tail -1)
+echo "$unit: ${verdict:-no verdict} (exit $status)"
+exit $status
