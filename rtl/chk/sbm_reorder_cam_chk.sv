@@ -24,6 +24,7 @@ module sbm_reorder_cam_chk
     input logic    [       DEPTH-1:0]             ready_q,
     input logic    [       DEPTH-1:0]             wait_q,
     input logic    [       DEPTH-1:0]             issued,
+    input logic    [   COL_SLOTS-1:0][ DEPTH-1:0] issued_by_q,
     input logic    [       DEPTH-1:0]             free_q,
     input logic    [     COUNT_W-1:0]             count_q,
     input logic    [       DEPTH-1:0][ IDX_W-1:0] cam_ptr,
@@ -186,6 +187,21 @@ module sbm_reorder_cam_chk
       issued_count <= 2 && 32'(cam_pop_count) == issued_count)
   else $error("reorder CAM: %0d issued entries, %0d popped", issued_count, cam_pop_count);
 
+  // ISSUED MARKS PER SLOT
+  for (genvar k = 0; k < COL_SLOTS; k++) begin : g_issued_slot
+    a_issued_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) (issued_by_q[k] & ~valid_q) == '0)
+    else $error("reorder CAM: slot %0d marks an empty entry issued", k);
+
+    a_issued_one_per_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issued_by_q[k]))
+    else $error("reorder CAM: slot %0d marks more than one entry issued", k);
+  end
+
+  a_issued_slots_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (issued_by_q[0] & issued_by_q[1]) == '0)
+  else $error("reorder CAM: an entry is marked issued by both slots");
+
   logic [DEPTH-1:0] kept_ptrs_q;  // held last cycle and not issued
   logic [DEPTH-1:0] issued_ptrs_q;
 
@@ -233,6 +249,7 @@ bind sbm_reorder_cam sbm_reorder_cam_chk #(
     .ready_q      (ready_q),
     .wait_q       (wait_q),
     .issued       (issued),
+    .issued_by_q  (issued_by_q),
     .free_q       (free_q),
     .count_q      (count_q),
     .cam_ptr      (cam_ptr),
