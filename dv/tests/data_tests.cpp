@@ -484,11 +484,50 @@ class RawPartialLowQueue : public CheckedTest {
 };
 SBM_REGISTER_TEST("raw_partial_low_queue", RawPartialLowQueue);
 
+// RESET WITH AN ACCESS IN THE FIRST CYCLE
+// Resets the controller, then reads STATUS on the APB and raises a read and a write on every port
+// in the first cycle after the reset. The AXI requests must wait for a new initialization, which
+// expect_none_accepted() checks later.
+class ResetTest : public CheckedTest {
+ protected:
+  uint32_t reset_with_first_access(Harness& h, Draw& draw, const std::vector<uint32_t>& pool) {
+    h.reset(int(draw.below(12)) + 1);
+    uint64_t released = h.cycle();
+    traffic_.clear_sources();
+    for (int p = 0; p < kNumPorts; p++) {
+      h.axi(p).read_incr(uint8_t(p), pool[draw.below(pool.size())], 1);
+      h.axi(p).write_block(uint8_t(p + 8), pool[draw.below(pool.size())], draw.block());
+    }
+    handshakes_ = accepted();
+    uint32_t status = 0xffffffffu;
+    bool error = h.apb_read(reg::kStatus, status);
+    expect(h, h.cycle() == released + 2, "APB read in the first cycle after reset took %llu cycles",
+           (unsigned long long)(h.cycle() - released));
+    expect(h, !error, "STATUS read after reset gave PSLVERR");
+    return status;
+  }
+
+  void expect_none_accepted(Harness& h) {
+    expect(h, accepted() == handshakes_, "AXI handshakes accepted before initialization");
+  }
+
+ private:
+  uint64_t accepted() {
+    uint64_t count = 0;
+    for (int p = 0; p < kNumPorts; p++) {
+      count += harness().axi(p).aw_count() + harness().axi(p).w_count() + harness().axi(p).ar_count();
+    }
+    return count;
+  }
+
+  uint64_t handshakes_ = 0;
+};
+
 // RESET IN MID-TRAFFIC
 // Reset lands in mid-traffic three times. In the first cycle after reset the test starts an APB
 // read and raises AXI requests, which must wait for INIT_DONE. Data written before a reset reads
 // back as zero.
-class ResetMidTraffic : public CheckedTest {
+class ResetMidTraffic : public ResetTest {
   void run(Harness& h) override {
     Draw draw(h.seed());
     std::vector<uint32_t> pool = random_pool(draw, 32);
@@ -508,22 +547,10 @@ class ResetMidTraffic : public CheckedTest {
       for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + uint64_t(round), p, shape));
       cycles(h, 1500 + draw.below(1500));
 
-      h.reset(int(draw.below(12)) + 1);
-      uint64_t released = h.cycle();
-      traffic_.clear_sources();
-      for (int p = 0; p < kNumPorts; p++) {
-        h.axi(p).read_incr(uint8_t(p), pool[draw.below(pool.size())], 1);
-        h.axi(p).write_block(uint8_t(p + 8), pool[draw.below(pool.size())], draw.block());
-      }
-      uint64_t handshakes = accepted();
-      uint32_t status = 0xffffffffu;
-      bool error = h.apb_read(reg::kStatus, status);
-      expect(h, h.cycle() == released + 2, "APB read in the first cycle after reset took %llu cycles",
-             (unsigned long long)(h.cycle() - released));
-      expect(h, !error && (status & reg::kStatusInitDone) == 0, "STATUS after reset reads 0x%x (PSLVERR %d)", status,
-             error);
+      uint32_t status = reset_with_first_access(h, draw, pool);
+      expect(h, (status & reg::kStatusInitDone) == 0, "STATUS after reset reads 0x%x", status);
       cycles(h, 200);
-      expect(h, accepted() == handshakes, "AXI handshakes accepted before initialization");
+      expect_none_accepted(h);
     }
     h.set_init_auto_start(false);
     for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + 99, p, shape));
@@ -535,14 +562,6 @@ class ResetMidTraffic : public CheckedTest {
       traffic_.set_source(p, mix(h.seed() + 77, p, reads));
     }
   }
-
-  uint64_t accepted() {
-    uint64_t count = 0;
-    for (int p = 0; p < kNumPorts; p++) {
-      count += harness().axi(p).aw_count() + harness().axi(p).w_count() + harness().axi(p).ar_count();
-    }
-    return count;
-  }
 };
 SBM_REGISTER_TEST("reset_mid_traffic", ResetMidTraffic);
 
@@ -551,7 +570,7 @@ SBM_REGISTER_TEST("reset_mid_traffic", ResetMidTraffic);
 // running under traffic. In the first cycle after each reset the test reads STATUS and raises a
 // read and a write on every port, which must wait for the new initialization. Reads of blocks
 // written before the reset return zero.
-class ResetSelfRefresh : public CheckedTest {
+class ResetSelfRefresh : public ResetTest {
   void run(Harness& h) override {
     Draw draw(h.seed());
     std::vector<uint32_t> pool = random_pool(draw, 64);
@@ -576,22 +595,11 @@ class ResetSelfRefresh : public CheckedTest {
         cycles(h, 2 + draw.below(40));
       }
 
-      h.reset(int(draw.below(12)) + 1);
-      uint64_t released = h.cycle();
-      traffic_.clear_sources();
-      for (int p = 0; p < kNumPorts; p++) {
-        h.axi(p).read_incr(uint8_t(p), pool[draw.below(pool.size())], 1);
-        h.axi(p).write_block(uint8_t(p + 8), pool[draw.below(pool.size())], draw.block());
-      }
-      uint64_t handshakes = accepted();
-      uint32_t status = 0xffffffffu;
-      bool error = h.apb_read(reg::kStatus, status);
-      expect(h, h.cycle() == released + 2, "APB read in the first cycle after reset took %llu cycles",
-             (unsigned long long)(h.cycle() - released));
-      expect(h, !error && status == 0, "STATUS after reset reads 0x%x (PSLVERR %d), expected 0", status, error);
+      uint32_t status = reset_with_first_access(h, draw, pool);
+      expect(h, status == 0, "STATUS after reset reads 0x%x, expected 0", status);
       expect(h, !h.dram().in_self_refresh(), "DRAM model still in self-refresh after reset");
       cycles(h, 100);
-      expect(h, accepted() == handshakes, "AXI handshakes accepted before initialization");
+      expect_none_accepted(h);
       h.start_init();
       if (!h.wait_init_done()) throw TestAbort{"initialization after reset did not complete"};
       settle(h, 20000, "accesses of the first cycle after reset");
@@ -605,13 +613,6 @@ class ResetSelfRefresh : public CheckedTest {
     }
   }
 
-  uint64_t accepted() {
-    uint64_t count = 0;
-    for (int p = 0; p < kNumPorts; p++) {
-      count += harness().axi(p).aw_count() + harness().axi(p).w_count() + harness().axi(p).ar_count();
-    }
-    return count;
-  }
   uint64_t budget() const override { return 200000; }
 };
 SBM_REGISTER_TEST("reset_self_refresh", ResetSelfRefresh);
