@@ -33,40 +33,14 @@ gatesyn ref --top "$unit" --ignore-assertions -D SBM_SYNTH_MACROS=1 \
 # The checker refuses inputs in its working folder, so they go one folder below it.
 cp "$out/synth/$unit.v" "$out/eq/in/net.v"
 cp -r "$out/synth/stages" "$out/eq/in/stages"
-libs=
-for lib in "$lib_dir"/asap7sc7p5t_AO_RVT_SS_nldm_*.lib* "$lib_dir"/asap7sc7p5t_INVBUF_RVT_SS_nldm_*.lib* \
-    "$lib_dir"/asap7sc7p5t_OA_RVT_SS_nldm_*.lib* "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib* \
-    "$lib_dir"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_*.lib* "$lib_dir"/fakeregfile_64x64.lib \
-    "$lib_dir"/fakeregfile_128x64.lib; do
-  name=$(basename "$lib" .gz)
-  case $lib in
-    *.gz) gzip -dc "$lib" > "$out/eq/in/$name" ;;
-    *) cp "$lib" "$out/eq/in/$name" ;;
-  esac
-  libs="$libs${libs:+, }'in/$name'"
-done
 
 # CHECK
-# Mode replace: every power-up of the faulty netlist must act as some power-up of the unchanged
-# RTL, and an unknown of the reference may not be chosen to hide a difference.
-cat > "$out/eq/job.yaml" <<JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
-verilog_design2_top: '$unit'
-liberty_files: [$libs]
-mode: replace
-golden_x: free
-coarse_cells: true
-clock: ['clk']
-hints: ['in/stages']
-threads: $cores
-budget_wall_s: ${EQUIV_WALL_S:-3600}
-JOB
-cd "$out/eq" && eqcheck --config job.yaml > eqcheck.log 2>&1
+. "$root/tools/equiv.sh"
+verdict=$(equiv_check "$out/eq" "$unit" "$cores" "${EQUIV_WALL_S:-3600}" \
+  "$lib_dir"/asap7sc7p5t_AO_RVT_SS_nldm_*.lib* "$lib_dir"/asap7sc7p5t_INVBUF_RVT_SS_nldm_*.lib* \
+  "$lib_dir"/asap7sc7p5t_OA_RVT_SS_nldm_*.lib* "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib* \
+  "$lib_dir"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_*.lib* "$lib_dir"/fakeregfile_64x64.lib \
+  "$lib_dir"/fakeregfile_128x64.lib)
 status=$?
-cd "$root"
-verdict=$(sed -n 's/^.*Verdict: \([A-Z_]*\).*$/\1/p' "$out/eq/eqcheck.log" | tail -1)
-echo "$unit: ${verdict:-no verdict} (exit $status)"
+echo "$unit: $verdict (exit $status)"
 exit $status

@@ -57,33 +57,11 @@ if [ -f "$results/6_final.v" ]; then
     --findings "$eq/in/findings.txt" -o "$eq/in/ref.v" $(grep -v '^\s*$' rtl/sbm_top.f) > "$eq/ref.log" 2>&1
   cp "$results/6_final.v" "$eq/in/net.v"
   cp -r "$out/synth/stages" "$eq/in/stages"
-  libs=
-  for lib in $(make -s -f "$FLOW_HOME/Makefile" $flow_args print-WC_NLDM_LIB_FILES | sed 's/^[^:]*: *//'); do
-    name=$(basename "$lib" .gz)
-    case $lib in
-      *.gz) gzip -dc "$lib" > "$eq/in/$name" ;;
-      *) cp "$lib" "$eq/in/$name" ;;
-    esac
-    libs="$libs${libs:+, }'in/$name'"
-  done
-  cat > "$eq/job.yaml" <<JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
-verilog_design2_top: '$unit'
-liberty_files: [$libs]
-mode: replace
-golden_x: free
-coarse_cells: true
-clock: ['clk']
-hints: ['in/stages']
-threads: $cores
-budget_wall_s: 1800
-JOB
-  (cd "$eq" && eqcheck --config job.yaml > eqcheck.log 2>&1) || status=1
-  verdict=$(sed -n 's/^.*Verdict: \([A-Z_]*\).*$/\1/p' "$eq/eqcheck.log" | tail -1)
-  echo "$unit equivalence ${verdict:-no verdict}"
+  . "$root/tools/equiv.sh"
+  verdict=$(equiv_check "$eq" "$unit" "$cores" 1800 \
+    $(make -s -f "$FLOW_HOME/Makefile" $flow_args print-WC_NLDM_LIB_FILES | sed 's/^[^:]*: *//')) ||
+    status=1
+  echo "$unit equivalence $verdict"
 else
   status=1
 fi
