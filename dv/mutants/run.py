@@ -20,10 +20,6 @@ BUILD_TIMEOUT_S = 0  # raised by --build-timeout on a loaded machine
 CORES = len(os.sched_getaffinity(0))
 TOP_BUILD = threading.Lock()  # one top harness build at a time
 
-# Faulty copies are built with little C++ optimisation, the top harness too. No optimisation at all
-# made unit/bank_timing run twelve times slower, into the run time-out.
-LOW_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-
 
 # COPIES
 def make_tree(tree, revision=None):
@@ -101,7 +97,6 @@ def load_runner(tree, jobs):
     runner = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(runner)
     runner.VERILATOR_JOBS = str(jobs)
-    runner.UNIT_OPT = LOW_OPT
     return runner
 
 
@@ -123,7 +118,8 @@ def run_test(tree, test_name, jobs, reference=None):
     limit = max(limit, BUILD_TIMEOUT_S)
     command = builds[key]
     if key == "top":
-        command = command + [f"TB_MAKEFLAGS={LOW_OPT}"]
+        # The top harness of a faulty copy gets the low optimisation of the unit testbenches.
+        command = command + [f"TB_MAKEFLAGS={runner.UNIT_OPT}"]
         with TOP_BUILD:
             status, output = runner.run_logged(command, runner.build_log(key), limit)
     else:
