@@ -209,16 +209,24 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--jobs", type=int, default=CORES, help="cores to use for builds and runs")
     parser.add_argument("--coverage", metavar="DIR", help="build with coverage, counts into DIR")
+    parser.add_argument("--build", metavar="DIR", help="build folder (default build)")
+    parser.add_argument("--seeds", metavar="FIRST-LAST",
+                        help="run each selected top-level test on these seeds instead of the list's")
     args = parser.parse_args()
     jobs = max(1, args.jobs)
 
     # A coverage build goes into a folder of its own, because make would take a plain top
     # harness as up to date.
-    global BUILD
+    global BUILD, LOGS, TIMES
     extra_flags = shlex.split(args.vflags)
     top_flags = extra_flags
+    if args.build:
+        BUILD = (ROOT / args.build).resolve()
     if args.coverage:
         BUILD = (ROOT / args.coverage).resolve()
+    LOGS = BUILD / "logs"
+    TIMES = LOGS / "times.json"
+    if args.coverage:
         data = BUILD / "data"
         data.mkdir(parents=True, exist_ok=True)
         extra_flags = extra_flags + COVERAGE_FLAGS
@@ -226,6 +234,17 @@ def main():
     unit, unit_builds = unit_tests(extra_flags)
     top, top_builds = top_tests(top_flags, jobs)
     tests = [t for t in unit + top if args.filter in t.name and args.only in ("", t.name)]
+    if args.seeds:
+        match = re.fullmatch(r"(\d+)-(\d+)", args.seeds)
+        if not match:
+            sys.exit(f"--seeds: want FIRST-LAST, got '{args.seeds}'")
+        first, last = int(match.group(1)), int(match.group(2))
+        picked = {t.name: t for t in tests if t.build_key == "top"}
+        tests = [t for t in tests if t.build_key != "top"]
+        for name, model in sorted(picked.items()):
+            for seed in range(first, last + 1):
+                command = [re.sub(r"(seed[=+])\d+$", rf"\g<1>{seed}", arg) for arg in model.command]
+                tests.append(Test(name, str(seed), "top", command, model.timeout))
     builds = {**unit_builds, **top_builds}
     known = read_known_issues()
 
