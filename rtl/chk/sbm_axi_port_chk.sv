@@ -1,70 +1,61 @@
-// Checker of one AXI port: handshakes, burst framing, B and R order, return slots.
+// Checker of one AXI port: handshakes, burst framing, and B and R order.
 // The assertions sample rst_n as their disable, which lint reports against the asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module sbm_axi_port_chk
   import sbm_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */  // a checker reads only the fields it checks
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic                                                port_enable,
-    input logic                                                axi_awvalid,
-    input logic                                                axi_awready,
-    input logic       [         AXI_ID_W-1:0]                  axi_awid,
-    input logic       [       AXI_ADDR_W-1:0]                  axi_awaddr,
-    input logic       [        AXI_LEN_W-1:0]                  axi_awlen,
-    input logic       [                  2:0]                  axi_awsize,
-    input logic       [                  1:0]                  axi_awburst,
-    input logic       [        AXI_QOS_W-1:0]                  axi_awqos,
-    input logic                                                axi_wvalid,
-    input logic                                                axi_wready,
-    input logic       [       AXI_DATA_W-1:0]                  axi_wdata,
-    input logic       [       AXI_STRB_W-1:0]                  axi_wstrb,
-    input logic                                                axi_wlast,
-    input logic                                                axi_bvalid,
-    input logic                                                axi_bready,
-    input logic       [         AXI_ID_W-1:0]                  axi_bid,
-    input logic       [                  1:0]                  axi_bresp,
-    input logic                                                axi_arvalid,
-    input logic                                                axi_arready,
-    input logic       [         AXI_ID_W-1:0]                  axi_arid,
-    input logic       [       AXI_ADDR_W-1:0]                  axi_araddr,
-    input logic       [        AXI_LEN_W-1:0]                  axi_arlen,
-    input logic       [                  2:0]                  axi_arsize,
-    input logic       [                  1:0]                  axi_arburst,
-    input logic       [        AXI_QOS_W-1:0]                  axi_arqos,
-    input logic                                                axi_rvalid,
-    input logic                                                axi_rready,
-    input logic       [         AXI_ID_W-1:0]                  axi_rid,
-    input logic       [       AXI_DATA_W-1:0]                  axi_rdata,
-    input logic       [                  1:0]                  axi_rresp,
-    input logic                                                axi_rlast,
-    input logic                                                port_rd_valid,
-    input rd_access_t                                          port_rd_access,
-    input logic                                                port_rd_ready,
-    input logic                                                port_wr_valid,
-    input wr_access_t                                          port_wr_access,
-    input logic                                                port_wr_ready,
-    input logic       [           NUM_PC-1:0]                  rr_fill_valid,
-    input logic       [           NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
-    input logic                                                port_rr_read_valid,
-    input logic       [             PC_W-1:0]                  port_rr_read_pc,
-    input logic       [      RBUF_SLOT_W-1:0]                  port_rr_read_slot,
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          port_enable,
+    input logic                                          axi_awvalid,
+    input logic                                          axi_awready,
+    input logic       [   AXI_ID_W-1:0]                  axi_awid,
+    input logic       [ AXI_ADDR_W-1:0]                  axi_awaddr,
+    input logic       [  AXI_LEN_W-1:0]                  axi_awlen,
+    input logic       [            2:0]                  axi_awsize,
+    input logic       [            1:0]                  axi_awburst,
+    input logic       [  AXI_QOS_W-1:0]                  axi_awqos,
+    input logic                                          axi_wvalid,
+    input logic                                          axi_wready,
+    input logic       [ AXI_DATA_W-1:0]                  axi_wdata,
+    input logic       [ AXI_STRB_W-1:0]                  axi_wstrb,
+    input logic                                          axi_wlast,
+    input logic                                          axi_bvalid,
+    input logic                                          axi_bready,
+    input logic       [   AXI_ID_W-1:0]                  axi_bid,
+    input logic       [            1:0]                  axi_bresp,
+    input logic                                          axi_arvalid,
+    input logic                                          axi_arready,
+    input logic       [   AXI_ID_W-1:0]                  axi_arid,
+    input logic       [ AXI_ADDR_W-1:0]                  axi_araddr,
+    input logic       [  AXI_LEN_W-1:0]                  axi_arlen,
+    input logic       [            2:0]                  axi_arsize,
+    input logic       [            1:0]                  axi_arburst,
+    input logic       [  AXI_QOS_W-1:0]                  axi_arqos,
+    input logic                                          axi_rvalid,
+    input logic                                          axi_rready,
+    input logic       [   AXI_ID_W-1:0]                  axi_rid,
+    input logic       [ AXI_DATA_W-1:0]                  axi_rdata,
+    input logic       [            1:0]                  axi_rresp,
+    input logic                                          axi_rlast,
+    input logic                                          port_rd_valid,
+    input rd_access_t                                    port_rd_access,
+    input logic                                          port_rd_ready,
+    input logic                                          port_wr_valid,
+    input wr_access_t                                    port_wr_access,
+    input logic                                          port_wr_ready,
+    input logic       [     NUM_PC-1:0]                  rr_fill_valid,
+    input logic       [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
+    input logic                                          port_rr_read_valid,
+    input logic       [       PC_W-1:0]                  port_rr_read_pc,
+    input logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot,
     // internal
-    input logic       [NUM_PC*RBUF_SLOTS-1:0]                  free_q,
-    input logic       [NUM_PC*RBUF_SLOTS-1:0]                  filled_q,
-    input logic                                                rsv,
-    input logic       [ PC_W+RBUF_SLOT_W-1:0]                  rsv_beat,
-    input logic       [         AXI_ID_W-1:0]                  rsv_id,
-    input logic                                                rsv_busy,
-    input logic                                                pick,
-    input logic       [         AXI_ID_W-1:0]                  pick_id,
-    input logic                                                fol_valid_q,
-    input logic       [ PC_W+RBUF_SLOT_W-1:0]                  fol_q,
-    input logic                                                wr_pop,
-    input logic       [                  1:0]                  ax_fifo_busy,
-    input logic       [                  1:0]                  split_valid,
-    input logic       [                  1:0]                  beat_valid_q
+    input logic       [            1:0]                  beat_advance,
+    input logic                                          wr_pop,
+    input logic       [            1:0]                  ax_fifo_busy,
+    input logic       [            1:0]                  split_valid,
+    input logic       [            1:0]                  beat_valid_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -123,59 +114,13 @@ module sbm_axi_port_chk
   ))
   else $error("axi_port: write access dropped or changed before its grant");
 
-  // RETURN SLOTS
-  a_reserve_free :
-  assert property (rsv |-> free_q[rsv_beat])
-  else $error("axi_port: slot %0d reserved twice", rsv_beat);
-
-  a_fill_reserved :
-  assert property (rr_fill_valid[0] |-> !free_q[{1'b0, rr_fill_slot[0]}] &&
-                   !filled_q[{1'b0, rr_fill_slot[0]}])
-  else $error("axi_port: fill of PC0 slot %0d not awaiting data", rr_fill_slot[0]);
-
-  a_fill_reserved_pc1 :
-  assert property (rr_fill_valid[1] |-> !free_q[{1'b1, rr_fill_slot[1]}] &&
-                   !filled_q[{1'b1, rr_fill_slot[1]}])
-  else $error("axi_port: fill of PC1 slot %0d not awaiting data", rr_fill_slot[1]);
-
-  a_read_reserved :
-  assert property (port_rr_read_valid |-> !free_q[{port_rr_read_pc, port_rr_read_slot}])
-  else $error("axi_port: return buffer read of a free slot");
-
-  a_free_slot_empty :
-  assert property ((free_q & filled_q) == '0)
-  else $error("axi_port: free return slot still marked filled");
-
-  // R CURSOR
-  // A new beat of the ID whose list the cursor has just emptied joins the cursor directly, so
-  // that ID resumes on R without waiting for the head preselect.
-  logic                picked_q;
-  logic [AXI_ID_W-1:0] last_pick_id_q;
-  logic                resume;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      picked_q       <= 1'b0;
-      last_pick_id_q <= '0;
-    end else if (pick) begin
-      picked_q       <= 1'b1;
-      last_pick_id_q <= pick_id;
-    end
-  end
-
-  assign resume = rsv && !rsv_busy && picked_q && (rsv_id == last_pick_id_q) && !fol_valid_q &&
-                  !pick;
-
-  a_cursor_resume :
-  assert property (resume |=> fol_valid_q && (fol_q == $past(rsv_beat)))
-  else $error("axi_port: new beat of ID %0d did not join the waiting cursor", $past(rsv_id));
-
   // A read access reaches its arbiter no earlier than four cycles after AR, and B
   // follows the grant of the last beat by at least one cycle (checked below). A read
   // accepted in or after the B handshake cycle is therefore inserted at least four
   // cycles after the write, and its read-after-write lookup sees it.
   a_read_path_depth :
-  assert property (!ax_fifo_busy[0] && !split_valid[0] && !beat_valid_q[0] |=> !rsv ##1 !rsv)
+  assert property (!ax_fifo_busy[0] && !split_valid[0] && !beat_valid_q[0] |=>
+                   !beat_advance[0] ##1 !beat_advance[0])
   else $error("axi_port: read access reserved too soon after AR");
 
   // BURST FRAMING MODEL

@@ -495,7 +495,7 @@ module tb_axi_port;
   always @(posedge clk) begin
     if (rst_n) begin
       // Reservations follow AR beat order
-      if (u_dut.rsv) begin
+      if (u_dut.u_read.rsv) begin
         if (rsv_order.size() == 0) begin
           check(0, "slot reserved for a beat that was never requested");
         end else begin
