@@ -24,6 +24,7 @@ DEFAULT_COUNT = 30
 FILE_TESTS = {
     "rtl/sbm_addr_map.sv": "unit/axi_port",
     "rtl/sbm_axi_port.sv": "unit/axi_port",
+    "rtl/sbm_axi_port_read.sv": "unit/axi_port",
     "rtl/sbm_port_arb.sv": "unit/port_arb",
     "rtl/sbm_read_return.sv": "unit/read_return",
     "rtl/sbm_read_return_pc.sv": "unit/read_return",
