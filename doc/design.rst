@@ -13,7 +13,8 @@ asynchronous reset of every control flop.
 =======================  =========  ==============================================================
 Unit                     Instances  Owns
 =======================  =========  ==============================================================
-``sbm_axi_port``         4          AXI channels, burst split, strobes, B order, per-ID R order
+``sbm_axi_port``         4          AXI channels, burst split, strobes, B order
+``sbm_axi_port_read``    4          Return slot reservation, read accesses, per-ID R order
 ``sbm_addr_map``         8          Bit-select decode and XOR bank hash, one per port and direction
 ``sbm_port_arb``         4          Two grants per cycle into one queue, credits, QoS and urgency
 ``sbm_pc``               2          One pseudo-channel engine (the six units below)
