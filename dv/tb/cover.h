@@ -66,6 +66,8 @@ class CoverMonitor : public Listener {
     kInitRegisterStart, kInitAutoStart, kInitCustomTable, kApbError, kApbLockedWrite, kCounterClear,
     kCounterFreeze, kResetMidTraffic, kResetFirstCycleAxi, kResetFirstCycleApb,
     kDfiDataAllBusy, kReadLatencyLong, kAllPortsReadWrite,
+    kDualColumnConsecutive, kActColumnNextCycle, kApCloseNewHit, kRefreshWithWaitingRead, kActAfterRefresh,
+    kBypassConsecutiveHits, kBypassLimitHitsWaiting, kRawPartialReleaseAtOnce,
     kPointCount
   };
 
@@ -90,6 +92,8 @@ class CoverMonitor : public Listener {
     "init_register_start", "init_auto_start", "init_custom_table", "apb_error", "apb_locked_write",
     "counter_clear", "counter_freeze", "reset_mid_traffic", "reset_first_cycle_axi", "reset_first_cycle_apb",
     "dfi_data_all_busy", "read_latency_long", "all_ports_read_write",
+    "dual_column_consecutive", "act_column_next_cycle", "ap_close_new_hit", "refresh_with_waiting_read",
+    "act_after_refresh", "bypass_consecutive_hits", "bypass_limit_hits_waiting", "raw_partial_release_at_once",
   };
 
   static constexpr int kRead = 1;
@@ -98,6 +102,11 @@ class CoverMonitor : public Listener {
   static constexpr uint64_t kLongLatency = 1000;
   static constexpr unsigned kLongRl = 48;
   static constexpr uint64_t kModeSettle = 16;      // columns chosen before a POLICY write can still reach the DFI
+  static constexpr uint64_t kQueued = 8;           // a beat is in its queue this long after its AR
+  static constexpr uint64_t kLateArrival = 16;     // a read accepted this close before an auto-precharge column
+  // A hit accepted this long before a column is in its queue by the time the next cycle's column is
+  // chosen, if the choice leads the DFI by at most four cycles
+  static constexpr uint64_t kHitWaiting = 12;
 
   // Byte lanes a beat of the burst may write
   static uint32_t beat_lanes(const AxiAddress& address, unsigned beat) {
@@ -128,6 +137,11 @@ class CoverMonitor : public Listener {
     bool refreshed = false;        // refreshed since the close
     bool pre_with_write_hits = false;
     bool conflict_act = false;     // opened to another row right after such a PRE
+    uint64_t act_cycle = 0;
+    uint64_t last_column_cycle = 0;
+    bool last_column_hit = false;
+    bool late_hit = false;         // a read of the closed row arrived just before the auto-precharge
+    uint64_t refresh_ready = 0;    // first cycle whose row slot meets tRFC, 0 when no refresh is pending
   };
 
   void hit(int index) { counts_[index]++; }
@@ -140,6 +154,8 @@ class CoverMonitor : public Listener {
   uint64_t beat_key(uint64_t serial, unsigned beat) const { return serial << 9 | beat; }
   bool traffic_outstanding() const;
   void forget_read(uint64_t key);
+  bool read_waiting(int pc, int bank, uint64_t cycle) const;
+  void refreshed(int pc, int bank, uint64_t ck, unsigned rfc);
 
   Harness& harness_;
   std::vector<uint64_t> counts_;
@@ -194,6 +210,9 @@ class CoverMonitor : public Listener {
   uint64_t last_write_stall_cycle_ = 0;
   uint64_t last_valid_cycle_ = 0;
   int refresh_state_[kNumPc] = {};
+  uint64_t column_cycle_[kNumPc] = {};
+  unsigned columns_in_cycle_[kNumPc] = {};
+  uint64_t dual_column_cycle_[kNumPc] = {};
 };
 
 
@@ -274,6 +293,9 @@ inline void CoverMonitor::on_reset(uint64_t) {
     batch_length_[pc] = 0;
     previous_read_batch_[pc] = 0;
     for (auto& bank : banks_[pc]) bank = Bank();
+    column_cycle_[pc] = 0;
+    columns_in_cycle_[pc] = 0;
+    dual_column_cycle_[pc] = 0;
   }
   last_rd_.clear();
   last_wr_.clear();
@@ -484,6 +506,22 @@ inline void CoverMonitor::forget_read(uint64_t key) {
   victims.erase(std::remove(victims.begin(), victims.end(), key), victims.end());
 }
 
+inline bool CoverMonitor::read_waiting(int pc, int bank, uint64_t cycle) const {
+  for (uint64_t key : victims_[pc][bank]) {
+    auto found = reads_.find(key);
+    if (found != reads_.end() && found->second.ar + kQueued <= cycle) return true;
+  }
+  return false;
+}
+
+// The row slot of PCc is phase 2c, so the earliest ACT after a refresh at CK n is the first cycle
+// whose slot is at least tRFC later
+inline void CoverMonitor::refreshed(int pc, int bank, uint64_t ck, unsigned rfc) {
+  uint64_t ready = ck + rfc;
+  uint64_t phase = uint64_t(2 * pc);
+  banks_[pc][bank].refresh_ready = ready <= phase ? 1 : (ready - phase + 3) / 4;
+}
+
 inline void CoverMonitor::on_r(uint64_t cycle, int port, uint8_t id, const Block&, uint8_t resp, bool, const AxiReadBurst* burst,
                         int beat) {
   if (reads_outstanding_[port]) reads_outstanding_[port]--;
@@ -520,6 +558,9 @@ inline void CoverMonitor::on_r(uint64_t cycle, int port, uint8_t id, const Block
       rd->second >= partial->second) {
     hit(kRawPartialOrder);
     if (entry.low_queue) hit(kRawPartialLowQueue);
+    const Timing& timing = harness_.timing();
+    uint64_t turnaround = (timing.wl + 2 + timing.wtr_l + 3) / 4;
+    if (rd->second <= partial->second + turnaround + 2) hit(kRawPartialReleaseAtOnce);
   }
 }
 
@@ -643,6 +684,11 @@ inline void CoverMonitor::row(const DramCommand& command) {
       if (bank.closed_row == command.row && bank.closed_by_ap && !bank.refreshed) hit(kRunEndReopen);
       bank.conflict_act = bank.pre_with_write_hits && bank.closed_row != command.row;
       bank.pre_with_write_hits = false;
+      if (bank.late_hit && bank.closed_row == command.row) hit(kApCloseNewHit);
+      bank.late_hit = false;
+      if (bank.refresh_ready && command.cycle <= bank.refresh_ready + 1) hit(kActAfterRefresh);
+      bank.refresh_ready = 0;
+      bank.act_cycle = command.cycle;
       bank.row = command.row;
       bank.columns = 0;
       bank.last_direction = 0;
@@ -670,20 +716,29 @@ inline void CoverMonitor::row(const DramCommand& command) {
       }
       break;
     case DramOp::kRefPb:
+      if (after_init && read_waiting(pc, command.bank, command.cycle)) hit(kRefreshWithWaitingRead);
+      refreshed(pc, command.bank, command.ck, harness_.timing().rfc_pb);
       banks[command.bank].refreshed = true;
+      banks[command.bank].late_hit = false;
       if (after_init) hit(kRefreshPerBank);
       if (pdx_pending_refresh_) hit(kPdExitRefresh);
       pdx_pending_refresh_ = false;
       break;
-    case DramOp::kRefAb:
+    case DramOp::kRefAb: {
+      bool waiting = false;
       for (int index = 0; index < kNumBanks; index++) {
+        waiting |= read_waiting(pc, index, command.cycle);
         close_bank(pc, index, false);
+        refreshed(pc, index, command.ck, harness_.timing().rfc_ab);
         banks[index].refreshed = true;
+        banks[index].late_hit = false;
       }
+      if (after_init && waiting) hit(kRefreshWithWaitingRead);
       if (after_init) hit(kRefreshAllBank);
       if (pdx_pending_refresh_) hit(kPdExitRefresh);
       pdx_pending_refresh_ = false;
       break;
+    }
     default:
       break;
   }
@@ -696,6 +751,21 @@ inline void CoverMonitor::column(const DramCommand& command) {
   closed_for_idle_ = false;
   pdx_pending_refresh_ = false;
   if (bank.row < 0) return;   // the DRAM model flags it
+
+  // Two columns of one pseudo-channel in each of two consecutive cycles
+  if (command.cycle != column_cycle_[pc]) {
+    column_cycle_[pc] = command.cycle;
+    columns_in_cycle_[pc] = 0;
+  }
+  if (++columns_in_cycle_[pc] == 2) {
+    if (dual_column_cycle_[pc] && dual_column_cycle_[pc] + 1 == command.cycle) hit(kDualColumnConsecutive);
+    dual_column_cycle_[pc] = command.cycle;
+  }
+  if (bank.columns == 0 && command.cycle == bank.act_cycle + 1) hit(kActColumnNextCycle);
+  bool after_hit = bank.columns >= 1 && bank.last_column_hit && bank.last_column_cycle + 1 == command.cycle;
+  bank.last_column_hit = bank.columns >= 1;
+  bank.last_column_cycle = command.cycle;
+
   uint32_t location = uint32_t(pc) << 24 | uint32_t(command.bank) << 20 | uint32_t(bank.row) << 5 |
                       uint32_t(command.col);
 
@@ -745,11 +815,21 @@ inline void CoverMonitor::column(const DramCommand& command) {
       uint64_t key = beats->second.front();
       ReadBeat issued = reads_[key];
       forget_read(key);
+      bool bypass = false;
       for (uint64_t victim_key : victims_[pc][command.bank]) {
         ReadBeat& victim = reads_[victim_key];
         if (location_row(victim.location) == bank.row || issued.ar < victim.ar + 8) continue;
+        bypass = true;
         if (++victim.passed != bypass_limit_) continue;
         hit(kBypassSaturated);
+        for (uint64_t other_key : victims_[pc][command.bank]) {
+          const ReadBeat& other = reads_[other_key];
+          if (location_row(other.location) == bank.row && other.ar >= victim.ar + 8 &&
+              other.ar + kHitWaiting <= command.cycle) {
+            hit(kBypassLimitHitsWaiting);
+            break;
+          }
+        }
         if (bypass_limit_ == 1) hit(kBypassLimit1);
         if (bypass_limit_ == 4) hit(kBypassLimit4);
         if (bypass_limit_ == 8) hit(kBypassLimit8);
@@ -759,6 +839,7 @@ inline void CoverMonitor::column(const DramCommand& command) {
           if (location_bank(oldest.location) != command.bank) hit(kBypassOldestOtherBank);
         }
       }
+      if (bypass && after_hit) hit(kBypassConsecutiveHits);
     }
   } else {
     last_wr_[location] = command.cycle;
@@ -771,7 +852,14 @@ inline void CoverMonitor::column(const DramCommand& command) {
 
   bank.columns++;
   bank.last_direction = direction;
-  if (command.ap) close_bank(pc, command.bank, true);
+  if (command.ap) {
+    bank.late_hit = false;
+    for (uint64_t key : victims_[pc][command.bank]) {
+      const ReadBeat& waiting = reads_[key];
+      if (location_row(waiting.location) == bank.row && waiting.ar + kLateArrival >= command.cycle) bank.late_hit = true;
+    }
+    close_bank(pc, command.bank, true);
+  }
 }
 
 inline void CoverMonitor::on_dram_data(uint64_t, int pc, int bank, int row, int col, bool write, const Block&, uint32_t mask) {

@@ -176,6 +176,8 @@ void Harness::set_budget(uint64_t cycles) { budget_end_ = cycle_ + cycles; }
 
 bool Harness::write_cover(const std::string& path) const { return cover_->write(path); }
 
+uint64_t Harness::cover_count(const std::string& name) const { return cover_->count(name); }
+
 bool Harness::all_masters_idle() const {
   for (const auto& master : masters_) {
     if (!master->idle()) return false;

@@ -119,6 +119,7 @@ class Harness {
 
   // Test-plan cover points, written with +cover_file=PATH
   bool write_cover(const std::string& path) const;
+  uint64_t cover_count(const std::string& name) const;
 
   // Listeners are called in the order they were added
   void add_listener(Listener* listener) { listeners_.push_back(listener); }
