@@ -137,6 +137,8 @@ class BypassLimit : public TargetTest {
       latency_.set_enabled(limit <= 8);
       bypass_.set_limit(limit);
       uint64_t checked = bypass_.checked();
+      uint64_t consecutive = h.cover_count("bypass_consecutive_hits");
+      uint64_t waiting = h.cover_count("bypass_limit_hits_waiting");
       traffic_.set_limits(16, 16);
       for (int p = 0; p < 3; p++) {
         auto d = std::make_shared<Draw>(port_seed(h.seed(), p) + limit * 1000);
@@ -164,11 +166,72 @@ class BypassLimit : public TargetTest {
              limit, (unsigned long long)matched, bypass_.worst(), limit, (unsigned long long)latency_.worst());
       expect(h, matched == 50, "limit %u: %llu of 50 port 3 reads matched to their RD", limit,
              (unsigned long long)matched);
+
+      h.note("limit %u: %llu bypassing hits in the cycle after a hit to the bank, %llu counts reaching the limit with "
+             "a younger hit waiting", limit, (unsigned long long)(h.cover_count("bypass_consecutive_hits") - consecutive),
+             (unsigned long long)(h.cover_count("bypass_limit_hits_waiting") - waiting));
       bypass_ = BypassChecker();
       bypass_.attach(h, dfi_);
       bypass_.watch_port(3);
+      bypass_.set_limit(limit);
+      separated(h, bank, row, limit);
     }
   }
+
+  // The target workload sends hits in every cycle, so the testbench cannot tell hits that entered
+  // the queue just after a port 3 read from those just before it. Here the hit ports pause for 8
+  // cycles on each side of every port 3 AR, so the hits queued before it issue first and the
+  // younger ones that follow are all visible bypasses. They issue one per cycle, and the test
+  // checks that runs of hits to the bank in consecutive cycles cross the limit while younger hits
+  // wait, which is where a count one cycle late would let one bypass too many through.
+  void separated(Harness& h, int bank, int row, unsigned limit) {
+    static constexpr int kVictims = 40;
+    static constexpr uint64_t kPeriod = 300;
+    static constexpr uint64_t kQuiet = 8;
+    static constexpr unsigned kOutstanding = 20;   // per hit port, so the queue of 64 never fills
+    Draw draw(h.seed() * 3 + limit);
+    traffic_.clear_sources();
+    uint64_t checked = bypass_.checked();
+    uint64_t consecutive = h.cover_count("bypass_consecutive_hits");
+    uint64_t waiting = h.cover_count("bypass_limit_hits_waiting");
+    auto feed = [&] {
+      for (int p = 0; p < 3; p++) {
+        if (h.axi(p).reads_outstanding() + h.axi(p).reads_waiting() >= kOutstanding) continue;
+        h.axi(p).read_incr(uint8_t(draw.below(kIdCount)), page_address(0, bank, row, int(draw.below(kNumCols))), 1);
+      }
+    };
+    for (int victim = 0; victim < kVictims; victim++) {
+      uint64_t due = h.cycle() + kPeriod;
+      while (h.cycle() < due) {
+        feed();
+        cycles(h, 1);
+      }
+      for (int i = 0; i < 100 && h.axi(0).reads_waiting() + h.axi(1).reads_waiting() + h.axi(2).reads_waiting(); i++) {
+        cycles(h, 1);
+      }
+      cycles(h, kQuiet);
+      int other = int(draw.below(kNumRows - 1));
+      if (other >= row) other++;
+      uint64_t accepted = h.axi(3).ar_count();
+      h.axi(3).read_incr(uint8_t(draw.below(kIdCount)), page_address(0, bank, other, int(draw.below(kNumCols))), 1);
+      for (int i = 0; i < 100 && h.axi(3).ar_count() == accepted; i++) cycles(h, 1);
+      cycles(h, kQuiet);
+    }
+    settle(h, 20000, "separated bypass run");
+
+    uint64_t matched = bypass_.checked() - checked;
+    consecutive = h.cover_count("bypass_consecutive_hits") - consecutive;
+    waiting = h.cover_count("bypass_limit_hits_waiting") - waiting;
+    h.note("limit %u, separated hits: %llu port 3 reads, most younger hits before one of them %u, %llu bypassing hits "
+           "in the cycle after a hit to the bank, %llu counts reaching the limit with a younger hit waiting", limit,
+           (unsigned long long)matched, bypass_.worst(), (unsigned long long)consecutive, (unsigned long long)waiting);
+    expect(h, matched == uint64_t(kVictims), "limit %u: %llu of %d port 3 reads matched to their RD", limit,
+           (unsigned long long)matched, kVictims);
+    expect(h, consecutive >= kVictims / 2 && waiting >= kVictims / 2,
+           "limit %u: %llu bypassing hits right after a hit and %llu limits reached with a hit waiting, want %d each",
+           limit, (unsigned long long)consecutive, (unsigned long long)waiting, kVictims / 2);
+  }
+
   BypassChecker bypass_;
 };
 using BypassLimit1 = BypassLimit<1>;
