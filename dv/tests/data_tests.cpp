@@ -1,3 +1,5 @@
+#include <set>
+
 #include "ref_selftest.h"
 #include "traffic.h"
 
@@ -452,8 +454,84 @@ class FwdCreditLongRl : public CheckedTest {
     traffic_.set_source(1, mix(h.seed(), 1, reads));
     traffic_.set_source(2, mix(h.seed(), 2, reads));
     traffic_.set_source(3, mix(h.seed(), 3, far));
+    settle(h, 200000, "random forwards");
+    bursts(h, draw);
   }
-  uint64_t budget() const override { return 400000; }
+
+  // Port 3 keeps one or two row-miss reads of PC0 eligible, so writes stay queued and every
+  // forward waits behind DRAM data for about RL. Port 0 writes 36 blocks of PC0 with full strobes,
+  // and once their B has returned ports 1 and 2 read them all at one beat per cycle each. That is
+  // two forwards per cycle from two ports, more than the buffer takes before the DRAM data returns,
+  // so the credit count must stop the forwards in consecutive cycles of two.
+  void bursts(Harness& h, Draw& draw) {
+    static constexpr int kRounds = 12;
+    static constexpr int kBlocks = 36;
+    AddressMap map = AddressMap::defaults();
+    auto active = std::make_shared<bool>(false);
+    auto far = std::make_shared<Draw>(h.seed() * 17 + 5);
+    Source misses = [active, far](Access& access) {
+      if (!*active) return false;
+      access = read_access(uint8_t(far->below(kIdCount)), block_address(far->below(uint64_t(1) << 25) & ~uint64_t(1)));
+      access.gap = 1;
+      return true;
+    };
+    traffic_.clear_sources();
+    dfi_.on_column = [this](const DramCommand& command, int row) {
+      if (command.op != DramOp::kRd || row < 0) return;
+      uint32_t location = uint32_t(command.pc) << 24 | uint32_t(command.bank) << 20 | uint32_t(row) << 5 |
+                          uint32_t(command.col);
+      if (pool_.count(location)) {
+        pool_reads_++;
+      } else if (window_) {
+        other_reads_++;
+      }
+    };
+
+    unsigned reached = 0;
+    for (int round = 0; round < kRounds; round++) {
+      *active = true;
+      traffic_.set_source(3, misses);
+      pool_.clear();
+      pool_reads_ = 0;
+      other_reads_ = 0;
+      std::vector<uint32_t> blocks;
+      while (blocks.size() < size_t(kBlocks)) {
+        uint32_t addr = block_address(draw.below(uint64_t(1) << 25) & ~uint64_t(1));
+        if (pool_.insert(map.location(addr)).second) blocks.push_back(addr);
+      }
+      cycles(h, 20);
+      for (uint32_t addr : blocks) h.axi(0).write_block(uint8_t(draw.below(kIdCount)), addr, draw.block());
+      for (int i = 0; i < 2000 && !h.axi(0).idle(); i++) cycles(h, 1);
+      cycles(h, draw.below(3));
+
+      uint64_t start = h.cycle();
+      window_ = true;
+      for (int i = 0; i < kBlocks; i++) h.axi(1 + i % 2).read_incr(uint8_t(draw.below(kIdCount)), blocks[size_t(i)], 1);
+      for (int i = 0; i < 4000 && !(h.axi(1).idle() && h.axi(2).idle()); i++) {
+        cycles(h, 1);
+        if (h.cycle() == start + 24) window_ = false;
+      }
+      uint64_t took = h.cycle() - start;
+      window_ = false;
+      *active = false;
+      settle(h, 20000, "forward burst");
+      cycles(h, 300);
+
+      uint64_t forwarded = uint64_t(kBlocks) - std::min<uint64_t>(pool_reads_, kBlocks);
+      h.note("forward burst %d: %llu of %d reads forwarded, %llu other RDs of PC0 in their first 24 cycles, done in %llu "
+             "cycles", round, (unsigned long long)forwarded, kBlocks, (unsigned long long)other_reads_,
+             (unsigned long long)took);
+      if (forwarded >= 32 && other_reads_ >= 4) reached++;
+    }
+    expect(h, reached >= kRounds / 2, "only %u of %d bursts forwarded at least 32 reads behind DRAM reads", reached,
+           kRounds);
+  }
+
+  std::set<uint32_t> pool_;
+  uint64_t pool_reads_ = 0;
+  uint64_t other_reads_ = 0;
+  bool window_ = false;
+  uint64_t budget() const override { return 600000; }
 };
 SBM_REGISTER_TEST("fwd_credit_long_rl", FwdCreditLongRl);
 
