@@ -25,8 +25,8 @@ class CoverDelta {
 
 // DUAL COLUMNS UNDER STREAMING
 // Every port writes two 8 KB streams, waits until every write has reached the DFI, then reads
-// each stream four times with 256-byte bursts, alternating the streams so picks are not always
-// the oldest entries. Both pseudo-channels then take two columns in most cycles, so queue entries
+// each stream eight times with 256-byte bursts, alternating the streams so picks are not always
+// the oldest entries. Both pseudo-channels then often take two columns a cycle, so queue entries
 // pop between pick and issue in back-to-back cycles. Every block must be read by exactly one RD
 // per read beat, which catches a lost request whose neighbour was issued twice.
 class PipeStreamDualColumn : public CheckedTest {
@@ -275,7 +275,6 @@ SBM_REGISTER_TEST("pipe_refresh_act_all_bank", PipeRefreshActAllBank);
 class PipeActColumnNextCycle : public CheckedTest {
   void run(Harness& h) override {
     const unsigned values[3] = {4, 1, 6};
-    Draw draw(h.seed());
     for (int index = 0; index < 3; index++) {
       if (index > 0) h.reset();
       timing_ = Timing::defaults();
