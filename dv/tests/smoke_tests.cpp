@@ -4,6 +4,7 @@
 #include <vector>
 
 #include "harness.h"
+#include "ref_model.h"
 #include "regs.h"
 
 namespace sbm {
@@ -98,11 +99,15 @@ class RegisterReset : public Test {
     expect(h, reg::kPower, reg::power(true, 256));
     Timing defaults = Timing::defaults();
     for (int index = 0; index < Timing::kCount; index++) expect(h, reg::kTiming + 4 * index, defaults.at(index));
-    const uint32_t map_sel[7] = {0x08020100, 0x05040309, 0x0B0A0706, 0x0F0E0D0C,
-                                 0x13121110, 0x17161514, 0x00000018};
-    for (int word = 0; word < 7; word++) expect(h, reg::kMapSel + 4 * word, map_sel[word]);
-    const uint32_t hash[4] = {0x1111, 0x2222, 0x4444, 0x0888};
-    for (int index = 0; index < 4; index++) expect(h, reg::kMapHash + 4 * index, hash[index]);
+    AddressMap map = AddressMap::defaults();
+    for (int word = 0; word < 7; word++) {
+      uint32_t value = 0;
+      for (int slot = 0; slot < 4 && 4 * word + slot < AddressMap::kFields; slot++) {
+        value |= uint32_t(map.select[4 * word + slot]) << (8 * slot);
+      }
+      expect(h, reg::kMapSel + 4 * word, value);
+    }
+    for (int index = 0; index < 4; index++) expect(h, reg::kMapHash + 4 * index, map.hash[index]);
     expect(h, reg::kMapCtrl, 1);
     const uint32_t init_word0[8] = {0x30, 0x33, 0x36, 0x136, 0x236, 0x336, 0x35, 0x1035};
     const uint32_t init_word1[8] = {16, 20, 12, 12, 12, 12, 504, 504};

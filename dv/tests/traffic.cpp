@@ -60,9 +60,23 @@ Access write_access(Draw& draw, uint8_t id, uint32_t addr, uint8_t len, uint32_t
 
 // PAGES UNDER THE DEFAULT MAP
 
+namespace {
+
+uint32_t place(uint32_t block, int select, uint32_t value) {
+  return (block & ~(1u << select)) | (value & 1u) << select;
+}
+
+}  // namespace
+
+uint32_t column_address(uint32_t any_address, int col, const AddressMap& map) {
+  uint32_t block = any_address >> 5;
+  for (int bit = 0; bit < 5; bit++) block = place(block, map.select[5 + bit], uint32_t(col) >> bit);
+  return block << 5;
+}
+
 std::vector<uint32_t> page_blocks(uint32_t any_address) {
   std::vector<uint32_t> blocks;
-  for (uint32_t col = 0; col < kNumCols; col++) blocks.push_back((any_address & ~0x1f1fu) | col << 8);
+  for (int col = 0; col < kNumCols; col++) blocks.push_back(column_address(any_address, col));
   return blocks;
 }
 
@@ -71,9 +85,13 @@ uint32_t page_address(int pc, int bank, int row, int col) {
   uint32_t fold = 0;
   for (int bit = 0; bit < 4; bit++) fold |= uint32_t(__builtin_parity(uint32_t(row) & map.hash[bit])) << bit;
   uint32_t selected = uint32_t(bank) ^ fold;
-  uint32_t block = uint32_t(pc) | (selected >> 2) << 1 | uint32_t(col) << 3 | (selected & 3) << 8 |
-                   uint32_t(row) << 10;
-  return block << 5;
+  uint32_t block = place(0, map.select[0], uint32_t(pc));
+  block = place(block, map.select[1], selected >> 2);
+  block = place(block, map.select[2], selected >> 3);
+  block = place(block, map.select[3], selected);
+  block = place(block, map.select[4], selected >> 1);
+  for (int bit = 0; bit < 15; bit++) block = place(block, map.select[10 + bit], uint32_t(row) >> bit);
+  return column_address(block << 5, col);
 }
 
 // TARGET WORKLOADS
@@ -100,7 +118,7 @@ Source uniform_reads(uint64_t seed, int port) {
 
 // Draw order per access: column (run accesses only), kind, ID, then data for a write. After each run
 // access one draw decides the random follower, whose block is drawn before its kind.
-Source locality_mix(uint64_t seed, int port) {
+Source locality_mix(uint64_t seed, int port, const AddressMap& map) {
   struct State {
     explicit State(uint64_t s) : draw(s) {}
     Draw draw;
@@ -109,7 +127,6 @@ Source locality_mix(uint64_t seed, int port) {
     bool follower = false;
   };
   auto state = std::make_shared<State>(port_seed(seed, port));
-  AddressMap map = AddressMap::defaults();
   return [=](Access& access) {
     State& s = *state;
     auto finish = [&](uint32_t addr) {
@@ -132,7 +149,7 @@ Source locality_mix(uint64_t seed, int port) {
       s.run_base = block_address(s.draw.below(uint64_t(1) << 25));
       s.run_left = 4 + unsigned(s.draw.below(13));
     }
-    uint32_t addr = (s.run_base & ~0x1f00u) | uint32_t(s.draw.below(32)) << 8;
+    uint32_t addr = column_address(s.run_base, int(s.draw.below(32)), map);
     s.run_left--;
     finish(addr);
     s.follower = s.draw.one_in(4);

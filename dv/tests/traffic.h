@@ -52,7 +52,7 @@ Access write_access(Draw& draw, uint8_t id, uint32_t addr, uint8_t len = 0, uint
 // Workloads of the performance targets
 Source streaming_reads(uint64_t seed, int port);
 Source uniform_reads(uint64_t seed, int port);
-Source locality_mix(uint64_t seed, int port);
+Source locality_mix(uint64_t seed, int port, const AddressMap& map = AddressMap::defaults());
 
 // Functional workloads
 struct MixShape {
@@ -68,9 +68,10 @@ struct MixShape {
 };
 Source mix(uint64_t seed, int port, const MixShape& shape);
 
-// Blocks of one DRAM page under the default map
+// Pages under the default map, built from its selects
 std::vector<uint32_t> page_blocks(uint32_t any_address);
 uint32_t page_address(int pc, int bank, int row, int col);   // default map, hash on
+uint32_t column_address(uint32_t any_address, int col, const AddressMap& map = AddressMap::defaults());
 
 // TRAFFIC DRIVER
 // Queues accesses into the masters while the port stays under its outstanding-beat limits, counted
