@@ -13,7 +13,10 @@ class TargetTest : public CheckedTest {
   TargetTest() { read_delay_ = 0; }
 
   void on_aw(uint64_t cycle, int, const AxiWriteBurst&) override { first_handshake(cycle); }
-  void on_ar(uint64_t cycle, int, const AxiReadBurst&) override { first_handshake(cycle); }
+  void on_ar(uint64_t cycle, int, const AxiReadBurst&) override {
+    first_handshake(cycle);
+    last_ar_ = cycle;
+  }
   uint64_t budget() const override { return 600000; }
 
  protected:
@@ -29,11 +32,24 @@ class TargetTest : public CheckedTest {
     if (!first_) first_ = cycle;
   }
 
+  // A map given as +map_sel=W0,...,W6 (MAP_SEL words in hex) replaces the default one
+  virtual void prepare(Harness& h) {
+    std::string words = h.plusarg("map_sel");
+    for (uint32_t k = 0; k < 7 && !words.empty(); k++) {
+      size_t used = 0;
+      h.apb_write_ok(reg::kMapSel + 4 * k, uint32_t(std::stoul(words, &used, 16)));
+      words = used < words.size() ? words.substr(used + 1) : std::string();
+    }
+    map_ = ref_.map();
+    init(h);
+  }
+  virtual void window_started(Harness& h) {}
+
   // Resets for every run after the first, sets the mode, runs warm-up and window
   Window measure(Harness& h, uint32_t mode, unsigned bypass_limit, const std::function<Source(int)>& source) {
     if (runs_++ > 0) h.reset();
     traffic_.clear_sources();
-    init(h);
+    prepare(h);
     latency_.set_enabled(true);
     h.apb_write_ok(reg::kPolicy, reg::policy(mode, bypass_limit));
     first_ = 0;
@@ -44,6 +60,8 @@ class TargetTest : public CheckedTest {
     Window window;
     uint64_t reads = traffic_.read_beats_done(), writes = traffic_.write_beats_done();
     dfi_.restart();
+    latency_.restart();
+    window_started(h);
     cycles(h, kWindow);
     window.busy = dfi_.busy_phases();
     window.activates = dfi_.activates();
@@ -54,22 +72,140 @@ class TargetTest : public CheckedTest {
   }
 
   uint64_t first_ = 0;
+  uint64_t last_ar_ = 0;
   int runs_ = 0;
+  AddressMap map_ = AddressMap::defaults();
 };
 
 // TARGET 1: STREAMING READS
+// Single reads before the streaming run measure the unloaded latency of a page miss and a page hit.
+// The idle column slots of the window are accounted from the ports and the DFI only.
 class PerfStream : public TargetTest {
+  struct Single {
+    uint64_t ar = 0;
+    uint64_t to_column = 0;   // AR handshake to the RD on the DFI
+    uint64_t total = 0;       // AR handshake to the R handshake
+  };
+
   void run(Harness& h) override {
+    h.add_listener(&account_);
+    account_.attach(h);
+    prepare(h);
+    unloaded(h);
+    runs_ = 1;
+    account_.set_queue_delay(hit_.to_column);
+
     uint64_t seed = h.seed();
     Window window = measure(h, reg::kModeAdaptive, 8, [seed](int p) { return streaming_reads(seed, p); });
+    account_.set_enabled(false);
+
     double busy = double(window.busy) / (kNumPc * kNumPhases * double(kWindow));
     h.note("target 1, streaming reads: %.2f%% of DFI data phases busy (%llu of %llu), required at least 85%%",
            100 * busy, (unsigned long long)window.busy, (unsigned long long)(kNumPc * kNumPhases * kWindow));
     expect(h, busy >= 0.85, "target 1 missed: %.2f%% of DFI data phases busy, required at least 85%%", 100 * busy);
 
+    // Latency against the budget of 32 beats per port at 0.85 beats per cycle
+    h.note("unloaded read latency: page miss %llu cycles (RD after %llu), page hit %llu cycles (RD after %llu)",
+           (unsigned long long)miss_.total, (unsigned long long)miss_.to_column, (unsigned long long)hit_.total,
+           (unsigned long long)hit_.to_column);
+    h.note("loaded read latency in the window: mean %.1f cycles over %llu beats, budget 37.6 cycles",
+           latency_.window_mean(), (unsigned long long)window.read_beats);
+    h.note("read beats per port, mean in the window: %.1f before the queue, %.1f queued, %.1f issued, not yet on R",
+           account_.waiting(0), account_.waiting(1), account_.waiting(2));
+    h.note("activates in the window: %llu, %.1f columns per activate, %llu reopen the row last closed in their bank",
+           (unsigned long long)window.activates,
+           double(account_.columns(0) + account_.columns(1)) / double(std::max<uint64_t>(window.activates, 1)),
+           (unsigned long long)account_.reopened());
+
+    // Column rate and idle slots per pseudo-channel
+    for (int pc = 0; pc < kNumPc; pc++) {
+      double rate = double(account_.columns(pc)) / double(std::max<uint64_t>(account_.cycles(), 1));
+      h.note("pc%d: %.3f column commands per cycle over %llu cycles, required at least 1.7", pc, rate,
+             (unsigned long long)account_.cycles());
+      expect(h, rate >= 1.7, "pc%d: %.3f column commands per cycle, required at least 1.7", pc, rate);
+      uint64_t slots = 2 * account_.cycles();
+      for (int cause = 0; cause < IdleAccount::kCauses; cause++) {
+        uint64_t idle = account_.idle(pc, cause);
+        h.note("pc%d idle data phases, %-24s %6llu (%.2f%%)", pc, IdleAccount::cause_name(cause),
+               (unsigned long long)(2 * idle), 100.0 * double(idle) / double(std::max<uint64_t>(slots, 1)));
+      }
+    }
+    expect(h, account_.unmatched() == 0, "%llu RD commands matched no outstanding read beat",
+           (unsigned long long)account_.unmatched());
+
     uint32_t counted = h.apb_read(reg::kCntBusy) + h.apb_read(reg::kCntBusy + 16);
     h.note("cross-check: CNT_BUSY of both pseudo-channels reads %u phases since reset", counted);
   }
+
+  // Misses are taken in closed mode, one read at a time, and the fastest of four counts, because a
+  // refresh pulled in while the controller idles can hold a bank. The hit is taken in open mode and
+  // sent once the RD of a first read to its page is on the DFI, so no refresh can close the page.
+  void unloaded(Harness& h) {
+    Draw draw(port_seed(h.seed(), kNumPorts));
+    h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeClosed, 8));
+    for (uint8_t id = 0; id < 4; id++) {
+      uint64_t activates = dfi_.activates();
+      Single miss = send_read(h, id, block_address(draw.below(uint64_t(1) << 25)));
+      expect(h, dfi_.activates() == activates + 1, "page miss read gave %llu activates",
+             (unsigned long long)(dfi_.activates() - activates));
+      wait_return(h, id);
+      miss.total = return_[id] - miss.ar;
+      if (id == 0 || miss.total < miss_.total) miss_ = miss;
+    }
+
+    h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeOpen, 8));
+    uint32_t addr = block_address(draw.below(uint64_t(1) << 25));
+    int col = location_col(map_.location(addr));
+    send_read(h, 4, addr);
+    uint64_t activates = dfi_.activates();
+    hit_ = send_read(h, 5, column_address(addr, (col + 1) % kNumCols, map_));
+    wait_return(h, 5);
+    hit_.total = return_[5] - hit_.ar;
+    expect(h, dfi_.activates() == activates, "page hit read gave an activate");
+    cycles(h, 50);
+  }
+
+  void wait_return(Harness& h, uint8_t id) {
+    uint64_t end = h.cycle() + 1000;
+    while (!return_[id] && h.cycle() < end) cycles(h, 1);
+    expect(h, return_[id] != 0, "unloaded read %u did not return", id);
+  }
+
+  // Sends one read from port 0 and returns once its RD is on the DFI
+  Single send_read(Harness& h, uint8_t id, uint32_t addr) {
+    uint64_t column = account_.last_read_cycle();
+    AxiReadBurst burst;
+    burst.address = read_access(id, addr).address;
+    h.axi(0).read(burst);
+    uint64_t end = h.cycle() + 1000;
+    while (account_.last_read_cycle() == column && h.cycle() < end) cycles(h, 1);
+    expect(h, account_.last_read_cycle() != column, "unloaded read %u gave no RD", id);
+    Single single;
+    single.ar = last_ar_;
+    single.to_column = account_.last_read_cycle() - last_ar_;
+    return single;
+  }
+
+  void on_r(uint64_t cycle, int, uint8_t id, const Block&, uint8_t, bool, const AxiReadBurst*, int) override {
+    if (id < 6 && !return_[id] && !runs_) return_[id] = cycle;
+  }
+
+  void prepare(Harness& h) override {
+    TargetTest::prepare(h);
+    account_.set_map(map_);
+  }
+
+  void window_started(Harness&) override {
+    account_.restart();
+    account_.set_enabled(true);
+  }
+
+  void stepped(Harness& h) override { account_.close_cycle(h.cycle() - 1); }
+
+  IdleAccount account_;
+  uint64_t return_[6] = {};
+  Single miss_;
+  Single hit_;
 };
 SBM_REGISTER_TEST("perf_stream", PerfStream);
 
@@ -77,7 +213,7 @@ SBM_REGISTER_TEST("perf_stream", PerfStream);
 class PerfLocality : public TargetTest {
   void run(Harness& h) override {
     uint64_t seed = h.seed();
-    auto source = [seed](int p) { return locality_mix(seed, p); };
+    auto source = [seed, this](int p) { return locality_mix(seed, p, map_); };
     Window closed = measure(h, reg::kModeClosed, 8, source);
     Window adaptive = measure(h, reg::kModeAdaptive, 8, source);
     double closed_rate = double(closed.activates) / double(std::max<uint64_t>(closed.beats(), 1));

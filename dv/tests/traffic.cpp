@@ -341,6 +341,9 @@ void LatencyMonitor::on_r(uint64_t cycle, int port, uint8_t id, const Block&, ui
   if (found == pending_.end()) return;
   uint64_t latency = cycle - found->second;
   beats_++;
+  last_ = latency;
+  window_sum_ += latency;
+  window_beats_++;
   worst_ = std::max(worst_, latency);
   if (enabled_ && bound_ && latency > bound_ && harness_) {
     harness_->error("port %d: read ID %u beat %d at 0x%08x took %llu cycles from AR (cycle %llu), bound %llu",
@@ -392,6 +395,194 @@ void DfiMonitor::on_dram_cmd(const DramCommand& command) {
       break;
     default:
       break;
+  }
+}
+
+// IDLE COLUMN SLOTS
+
+const char* IdleAccount::cause_name(int cause) {
+  static const char* const names[kCauses] = {"no read queued",          "write or turnaround",
+                                             "refresh",                 "bank not open",
+                                             "bank in tRCD",            "tCCD_L, one bank group",
+                                             "two reads from one port", "ready, not issued"};
+  return names[cause];
+}
+
+void IdleAccount::restart() {
+  for (int pc = 0; pc < kNumPc; pc++) {
+    std::fill(idle_[pc], idle_[pc] + kCauses, 0);
+    columns_[pc] = 0;
+  }
+  cycles_ = unmatched_ = reopened_ = 0;
+  std::fill(waiting_, waiting_ + 3, 0);
+}
+
+void IdleAccount::on_reset(uint64_t) {
+  for (int pc = 0; pc < kNumPc; pc++) {
+    pending_[pc].clear();
+    std::fill(banks_[pc], banks_[pc] + kNumBanks, BankState());
+    slots_[pc][0] = slots_[pc][1] = Column();
+    previous_[pc][0] = previous_[pc][1] = Column();
+    last_write_ck_[pc] = 0;
+  }
+  std::fill(split_free_, split_free_ + kNumPorts, 0);
+  issued_ = 0;
+}
+
+void IdleAccount::on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) {
+  uint64_t split = std::max(cycle, split_free_[port]);
+  split_free_[port] = split + burst.address.len + 1;
+  if (expected_response(burst.address) != kRespOkay) return;
+  for (unsigned beat = 0; beat <= burst.address.len; beat++) {
+    uint32_t location = map_.location(beat_address(burst.address, beat));
+    pending_[location_pc(location)][location].push_back(Beat{split + beat + queue_delay_, port});
+  }
+}
+
+void IdleAccount::advance(uint64_t cycle) {
+  if (cycle == slot_cycle_) return;
+  for (int pc = 0; pc < kNumPc; pc++) {
+    for (int slot = 0; slot < 2; slot++) {
+      previous_[pc][slot] = cycle == slot_cycle_ + 1 ? slots_[pc][slot] : Column();
+      slots_[pc][slot] = Column();
+    }
+  }
+  slot_cycle_ = cycle;
+}
+
+void IdleAccount::on_dram_cmd(const DramCommand& command) {
+  if (command.pc < 0) return;
+  advance(command.cycle);
+  const Timing& timing = harness_->timing();
+  BankState* banks = banks_[command.pc];
+  int64_t ck = int64_t(command.ck);
+  switch (command.op) {
+    case DramOp::kAct:
+      if (enabled_ && banks[command.bank].last_row == command.row) reopened_++;
+      banks[command.bank].row = command.row;
+      banks[command.bank].last_row = command.row;
+      banks[command.bank].activate = ck;
+      break;
+    case DramOp::kPre:
+      banks[command.bank].row = -1;
+      break;
+    case DramOp::kPrea:
+      for (int bank = 0; bank < kNumBanks; bank++) banks[bank].row = -1;
+      break;
+    case DramOp::kRefPb:
+      banks[command.bank].row = -1;
+      banks[command.bank].refresh_end = ck + timing.rfc_pb;
+      break;
+    case DramOp::kRefAb:
+      for (int bank = 0; bank < kNumBanks; bank++) {
+        banks[bank].row = -1;
+        banks[bank].refresh_end = ck + timing.rfc_ab;
+      }
+      break;
+    case DramOp::kRd:
+    case DramOp::kWr: {
+      Column& column = slots_[command.pc][((command.phase - command.pc) / 2) & 1];
+      column.valid = true;
+      column.write = command.op == DramOp::kWr;
+      column.group = bank_group(command.bank);
+      if (column.write) {
+        last_write_ck_[command.pc] = ck;
+      } else {
+        last_read_cycle_ = command.cycle;
+        uint32_t location = uint32_t(command.pc) << 24 | uint32_t(command.bank) << 20 |
+                            uint32_t(command.row) << 5 | uint32_t(command.col);
+        auto found = pending_[command.pc].find(location);
+        if (found == pending_[command.pc].end()) {
+          if (enabled_) unmatched_++;
+        } else {
+          column.port = found->second.front().port;
+          issued_++;
+          found->second.pop_front();
+          if (found->second.empty()) pending_[command.pc].erase(found);
+        }
+      }
+      if (command.ap) banks[command.bank].row = -1;
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+// Reads that wait for the bank rank ready, then tRCD, then closed, then refresh. A ready read is
+// kept out of a slot by the other slot of its cycle or by slot 1 of the cycle before (2 CK away).
+int IdleAccount::classify(int pc, int slot, uint64_t cycle) const {
+  const Timing& timing = harness_->timing();
+  int64_t ck = int64_t(4 * cycle) + 2 * slot + pc;
+  if (pending_[pc].empty()) return kNoRead;
+  if (last_write_ck_[pc] && last_write_ck_[pc] + int64_t(timing.wl + 2 + timing.wtr_l) >= ck) return kWrite;
+
+  const Column& other = slots_[pc][1 - slot];
+  const Column& before = previous_[pc][1];
+  enum { kNone, kRefreshing, kClosed, kOpening, kReady };
+  int best = kNone;
+  int ready = kCauses;
+  for (const auto& entry : pending_[pc]) {
+    int bank = location_bank(entry.first);
+    int row = location_row(entry.first);
+    const BankState& state = banks_[pc][bank];
+    int group = bank_group(bank);
+    for (const Beat& beat : entry.second) {
+      if (beat.visible > cycle) continue;
+      int level = kClosed;
+      if (state.refresh_end > ck) {
+        level = kRefreshing;
+      } else if (state.row == row) {
+        level = state.activate + int64_t(timing.rcd) <= ck ? kReady : kOpening;
+      }
+      best = std::max(best, level);
+      if (level != kReady) continue;
+      bool group_busy = (other.valid && other.group == group) || (slot == 0 && before.valid && before.group == group);
+      if (group_busy) {
+        ready = std::min(ready, int(kGroup));
+      } else if (other.valid && !other.write && other.port == beat.port) {
+        ready = std::min(ready, int(kSamePort));
+      } else {
+        return kOther;
+      }
+    }
+  }
+  switch (best) {
+    case kNone:
+      return kNoRead;
+    case kRefreshing:
+      return kRefresh;
+    case kClosed:
+      return kNotOpen;
+    case kOpening:
+      return kRcd;
+    default:
+      return ready == kGroup ? kGroup : kSamePort;
+  }
+}
+
+void IdleAccount::on_r(uint64_t, int, uint8_t, const Block&, uint8_t resp, bool, const AxiReadBurst* burst, int) {
+  if (burst && resp == kRespOkay && issued_ > 0) issued_--;
+}
+
+void IdleAccount::close_cycle(uint64_t cycle) {
+  advance(cycle);
+  if (!enabled_) return;
+  cycles_++;
+  for (int pc = 0; pc < kNumPc; pc++) {
+    for (const auto& entry : pending_[pc]) {
+      for (const Beat& beat : entry.second) waiting_[beat.visible <= cycle ? 1 : 0]++;
+    }
+  }
+  waiting_[2] += uint64_t(std::max<int64_t>(issued_, 0));
+  for (int pc = 0; pc < kNumPc; pc++) {
+    for (int slot = 0; slot < 2; slot++) {
+      if (slots_[pc][slot].valid) {
+        columns_[pc]++;
+      } else {
+        idle_[pc][classify(pc, slot, cycle)]++;
+      }
+    }
   }
 }
 
@@ -487,6 +678,7 @@ void CheckedTest::cycles(Harness& h, uint64_t count) {
     traffic_.tick(h);
     dfi_.sample(h);
     h.step();
+    stepped(h);
   }
 }
 

@@ -119,6 +119,9 @@ class LatencyMonitor : public Listener {
   void attach(Harness& h) { harness_ = &h; }
   uint64_t worst() const { return worst_; }
   uint64_t beats() const { return beats_; }
+  uint64_t last() const { return last_; }
+  void restart() { window_sum_ = window_beats_ = 0; }
+  double window_mean() const { return window_beats_ ? double(window_sum_) / double(window_beats_) : 0; }
 
   void on_reset(uint64_t cycle) override { pending_.clear(); }
   void on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) override;
@@ -132,6 +135,9 @@ class LatencyMonitor : public Listener {
   bool enabled_ = true;
   uint64_t worst_ = 0;
   uint64_t beats_ = 0;
+  uint64_t last_ = 0;
+  uint64_t window_sum_ = 0;
+  uint64_t window_beats_ = 0;
 };
 
 // DFI data phases, activates and open rows, seen at the DFI
@@ -155,6 +161,80 @@ class DfiMonitor : public Listener {
   uint64_t auto_precharges_ = 0;
   uint8_t write_phases_previous_ = 0;
   int open_row_[kNumPc][kNumBanks];
+};
+
+// IDLE COLUMN SLOTS
+// A pseudo-channel has two column slots per cycle, and each slot without a RD or WR is given one
+// cause from what the ports and the DFI show. A read beat counts as queued once the unloaded delay
+// from its split to its RD has passed, with each port splitting one beat per cycle. Causes are taken
+// in the order of the enum, so a slot counts as a bank-group conflict only if some queued read had
+// its bank open and past tRCD.
+class IdleAccount : public Listener {
+ public:
+  enum Cause { kNoRead, kWrite, kRefresh, kNotOpen, kRcd, kGroup, kSamePort, kOther, kCauses };
+  static const char* cause_name(int cause);
+
+  void attach(Harness& h) { harness_ = &h; }
+  void set_queue_delay(uint64_t cycles) { queue_delay_ = cycles; }
+  void set_map(const AddressMap& map) { map_ = map; }
+  void set_enabled(bool enabled) { enabled_ = enabled; }
+  void restart();
+  void close_cycle(uint64_t cycle);   // once the commands of that cycle are in
+  uint64_t idle(int pc, int cause) const { return idle_[pc][cause]; }
+  uint64_t columns(int pc) const { return columns_[pc]; }
+  uint64_t cycles() const { return cycles_; }
+  uint64_t unmatched() const { return unmatched_; }
+  uint64_t reopened() const { return reopened_; }   // ACTs to the row last closed in their bank
+  uint64_t last_read_cycle() const { return last_read_cycle_; }
+
+  void on_reset(uint64_t cycle) override;
+  void on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) override;
+  void on_dram_cmd(const DramCommand& command) override;
+  void on_r(uint64_t cycle, int port, uint8_t id, const Block& data, uint8_t resp, bool last,
+            const AxiReadBurst* burst, int beat) override;
+
+  // Mean read beats per port in the window: before the queue, queued, and issued but not on R
+  double waiting(int stage) const { return cycles_ ? double(waiting_[stage]) / double(cycles_ * kNumPorts) : 0; }
+
+ private:
+  struct Beat {
+    uint64_t visible;
+    int port;
+  };
+  struct Column {
+    bool valid = false;
+    bool write = false;
+    int group = 0;
+    int port = -1;
+  };
+  struct BankState {
+    int row = -1;
+    int last_row = -1;
+    int64_t activate = 0;
+    int64_t refresh_end = 0;
+  };
+  void advance(uint64_t cycle);
+  int classify(int pc, int slot, uint64_t cycle) const;
+
+  Harness* harness_ = nullptr;
+  AddressMap map_ = AddressMap::defaults();
+  std::map<uint32_t, std::deque<Beat>> pending_[kNumPc];   // by location, oldest first
+  uint64_t split_free_[kNumPorts] = {};
+  BankState banks_[kNumPc][kNumBanks];
+  Column slots_[kNumPc][2];
+  Column previous_[kNumPc][2];
+  uint64_t slot_cycle_ = 0;
+  int64_t last_write_ck_[kNumPc] = {};
+  uint64_t queue_delay_ = 0;
+  bool enabled_ = false;
+  uint64_t idle_[kNumPc][kCauses] = {};
+  uint64_t columns_[kNumPc] = {};
+  uint64_t cycles_ = 0;
+  uint64_t unmatched_ = 0;
+  uint64_t reopened_ = 0;
+  uint64_t last_read_cycle_ = 0;
+  int64_t issued_ = 0;          // RD seen, R not yet
+  uint64_t waiting_[3] = {};
 };
 
 // BYPASS COUNT
@@ -203,6 +283,7 @@ class CheckedTest : public Test, public Listener {
 
  protected:
   virtual void run(Harness& h) = 0;
+  virtual void stepped(Harness& h) {}         // after every cycle that cycles() runs
 
   void cycles(Harness& h, uint64_t count);     // runs the traffic and the monitors
   bool drain(Harness& h, uint64_t max_cycles); // until every source ended and every master is idle
