@@ -371,25 +371,59 @@ A map that selects one bit twice is accepted, and blocks then alias exactly as t
 model stores by (pc, bank, row, column), so the reference model applies the same map to predict
 aliasing, and tests use permutations unless they test aliasing.
 
-The default map (``ADDR_MAP_DEFAULT``) puts consecutive blocks on alternating pseudo-channels and
-bank groups, the column above them, and the bank and row above the column:
+The default map (``ADDR_MAP_DEFAULT``) puts consecutive blocks on alternating pseudo-channels, the
+low column bits above them, and then alternates two bank groups every 512 bytes:
 
 =========  ==================  =================  ============================
 Field      Block address bits  Byte address bits  Hash mask (MAP_HASH)
 =========  ==================  =================  ============================
 pc         a[0]                [5]
-bg[1:0]    a[2:1]              [7:6]              bg[1]: 0x0888, bg[0]: 0x4444
-col[4:0]   a[7:3]              [12:8]
+col[2:0]   a[3:1]              [8:6]
+bg[0]      a[4]                [9]                0x4444
+col[4:3]   a[6:5]              [11:10]
+bg[1]      a[7]                [12]               0x0888
 ba[1:0]    a[9:8]              [14:13]            ba[1]: 0x2222, ba[0]: 0x1111
 row[14:0]  a[24:10]            [29:15]
 =========  ==================  =================  ============================
 
-HASH_EN resets to 1. So a 256-byte aligned burst covers both pseudo-channels and all four bank groups
-once, and streams from bases that differ only in row bits land on different banks.
+HASH_EN resets to 1, so streams from bases that differ only in row bits land on different banks. A
+256-byte aligned burst gives one page in each pseudo-channel four columns. An aligned 512-byte run
+gives that page eight, and the next 512 bytes go to the other bank group of the pair.
 
 The channel holds 1 GiB. Any access with byte address bit 31 or 30 set is a decode error (DECERR, see
 AXI behaviour) and reaches no queue. The map registers can only be written before initialization
 starts, so every queued request was decoded with the map in force.
+
+Choice of the default map
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The map is chosen for the streaming workload of target 1 and must also meet targets 2 and 3. At 85%
+a pseudo-channel carries 1.7 column commands per cycle, so each port takes 0.425 columns per cycle
+from each pseudo-channel. A port has at most 32 read beats (four bursts) outstanding.
+
+- Columns per activation. tFAW (24 CK) allows four activates per 6 cycles in a pseudo-channel, so a
+  page must serve at least 1.7 x 1.5 = 2.6 columns per activation on average. Reopening a page costs
+  its bank tRC (68 CK, 17 cycles), which is why a page must stay open from one burst of its stream
+  to the next.
+- Bank groups. A bank group takes at most one column per cycle (tCCD_L, 4 CK), and the two columns
+  of a cycle must be in different bank groups and come from different ports. So in every cycle at
+  least two bank groups of each pseudo-channel need a ready read, from two ports. tRRD_L (6 CK)
+  allows 0.67 activates per bank group per cycle and does not bind.
+- Queued hits per open page. The adaptive policy closes a page with its last queued hit, so a page
+  stays open only while the queues hold further hits for it. The read queue holds 64 entries per
+  pseudo-channel.
+
+The first map placed the pseudo-channel and bank group in a[2:0]. A 256-byte burst then gave one
+column to each of eight pages, four ports kept about 16 pages open per pseudo-channel, and a page had
+at most four queued hits (one per outstanding burst). A map with the column in a[5:1] gives the
+opposite: one page per port and pseudo-channel with up to 16 hits, but each port then uses a single
+bank group per pseudo-channel, and two ports in one bank group cannot pair their columns.
+
+The default map lies between the two. The 32 outstanding beats (1 KB) of one port cover two pages in
+each pseudo-channel, one in each bank group of a pair, with up to eight queued hits per page (two
+bursts of four columns). Four ports keep about eight pages open per pseudo-channel, which leaves
+eight queue entries per page, and each bank group is shared by two ports on average, so the two
+columns of a cycle can nearly always come from different bank groups and ports.
 
 AXI behaviour
 -------------
@@ -970,9 +1004,9 @@ bit a[s].
 ====  ===================================  ==========
 Word  Fields                               Reset
 ====  ===================================  ==========
-0     pc, bg[0], bg[1], ba[0]              0x08020100
-1     ba[1], col[0], col[1], col[2]        0x05040309
-2     col[3], col[4], row[0], row[1]       0x0B0A0706
+0     pc, bg[0], bg[1], ba[0]              0x08070400
+1     ba[1], col[0], col[1], col[2]        0x03020109
+2     col[3], col[4], row[0], row[1]       0x0B0A0605
 3     row[2] to row[5]                     0x0F0E0D0C
 4     row[6] to row[9]                     0x13121110
 5     row[10] to row[13]                   0x17161514
@@ -1069,10 +1103,10 @@ Workloads and targets
    counting a phase of pseudo-channel c as busy when ``dfi_rddata_valid[c]`` or ``dfi_wrdata_en[c]``
    is high (out of 2 x 4 x 20,000 phases).
 2. **Temporal-locality mix.** Each port emits runs. A run draws a block address B and a length L in 4
-   to 16, and its L accesses go to B with byte address bits [12:8] (the column under the default map)
-   drawn anew for each access, so every access of the run is to one DRAM page. After each run access,
-   with probability 1/4, one random access follows, to a block drawn until its pseudo-channel and bank
-   differ from the run's. Every access is one beat (AxLEN 0), a read with probability 3/4 and a write
+   to 16. Its L accesses go to B with the block address bits that the map selects for the column
+   (MAP_SEL col[4:0]) set to a column drawn anew for each access, so every access of the run is to
+   one DRAM page whatever the map. After each run access, with probability 1/4, one random access
+   follows, to a block drawn until its pseudo-channel and bank differ from the run's. Every access is one beat (AxLEN 0), a read with probability 3/4 and a write
    otherwise, with an ID drawn in 0 to 63. The same seed runs in closed and in adaptive mode. Targets:
    adaptive mode issues at most 40% of the activates per completed beat of closed mode, and completes
    at least 1.3 times as many beats in the window (R handshakes plus write beats whose B returned).

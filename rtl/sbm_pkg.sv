@@ -409,14 +409,15 @@ package sbm_pkg;
     logic [HASH_BITS-1:0][ROW_W-1:0] hash_mask;  // bank bit i ^= parity(row & hash_mask[i])
   } addr_map_t;
 
-  // Block address bit a[0] selects the PC, a[2:1] the bank group, a[7:3] the column, a[9:8] the
-  // bank and a[24:10] the row.
+  // Block address bit a[0] selects the PC, a[3:1] col[2:0], a[4] bg[0], a[6:5] col[4:3], a[7]
+  // bg[1], a[9:8] the bank and a[24:10] the row. A stream then reads eight columns of one page in
+  // each PC before it moves to the other bank group of a pair.
   localparam addr_map_t ADDR_MAP_DEFAULT = '{
       sel: '{
           pc: 5'd0,
-          bg: '{5'd2, 5'd1},
+          bg: '{5'd7, 5'd4},
           ba: '{5'd9, 5'd8},
-          col: '{5'd7, 5'd6, 5'd5, 5'd4, 5'd3},
+          col: '{5'd6, 5'd5, 5'd3, 5'd2, 5'd1},
           row: '{
               5'd24,
               5'd23,

@@ -36,7 +36,7 @@ std::string order_key(const std::vector<uint64_t>& writes) {
 
 AddressMap AddressMap::defaults() {
   AddressMap map;
-  const uint8_t select[kFields] = {0, 1, 2, 8, 9, 3, 4, 5, 6, 7, 10, 11, 12, 13, 14, 15, 16,
+  const uint8_t select[kFields] = {0, 4, 7, 8, 9, 1, 2, 3, 5, 6, 10, 11, 12, 13, 14, 15, 16,
                                    17, 18, 19, 20, 21, 22, 23, 24};
   std::copy(select, select + kFields, map.select);
   map.hash[0] = 0x1111;

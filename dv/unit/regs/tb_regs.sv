@@ -365,7 +365,7 @@ module tb_regs;
     // MAP_SEL
     wr(12'h0C0, 32'h0819_0100, 1'b1);
     wr(12'h0C4, 32'h1F04_0309, 1'b1);
-    rd_check(12'h0C0, 32'h0802_0100);
+    rd_check(12'h0C0, 32'h0807_0400);
     wr(12'h0D8, 32'h1F1F_1F17, 1'b0);
     rd_check(12'h0D8, 32'h0000_0017);
     check(cfg.map.sel.row[14] == 23, "cfg row14 select");
