@@ -1122,6 +1122,98 @@ Workloads and targets
    count exceeds BYPASS_LIMIT, and every test that meets the assumptions of the next section checks
    every read beat against the latency bound, workloads 1 to 4 included.
 
+Read path budget
+~~~~~~~~~~~~~~~~
+
+Streaming is bound by the cap of 32 outstanding read beats per port as much as by the DRAM. By
+Little's law a port with N beats outstanding receives N/L beats per cycle when the mean latency from
+AR handshake to R handshake is L. Target 1 needs 0.85 beats per cycle on every port, so L must
+average at most 32 / 0.85 = 37.6 cycles. The workload sends a burst only when all its beats fit under
+the cap, so a port holds about 28.7 beats on average and the mean must in practice stay near 34
+cycles.
+
+The stages of an unloaded page-hit read are:
+
+===============================  ======  ==========================================================
+Stage                            Cycles  Reason
+===============================  ======  ==========================================================
+AR request FIFO                  1       ARREADY comes from the FIFO level, not from the splitter
+Burst split                      1       One beat per cycle, so beat k of a burst leaves k cycles
+                                         after beat 0
+Address map                      1       Bit select and bank hash are registered before any bank
+                                         decode
+Return-slot reservation          1       A beat holds its return-buffer slot before it is admitted,
+                                         so the R order cannot deadlock
+Port arbitration                 1       Grant from registered credits into the insert lane
+Queue insert                     1       CAM write with the hit bit from the open-row table, queue
+                                         view registered
+Search, payload read, command    2       Column search on registered state, payload read and
+                                         command register of the issue pipeline
+DFI command register             1       Every command leaves the block from a flop
+Read latency (RL)                6       24 CK in the DRAM
+Read return and R                9       DFI input and capture registers, beat assembly, return
+                                         buffer write, per-ID order pick, buffer read and R register
+Total, AR to R                   24      AR to RD 9, RD to R 15
+===============================  ======  ==========================================================
+
+The pipelined issue loop registers the search result before the issue stage and adds one cycle, so
+a page hit will take 25 cycles. A burst's beats leave the splitter and R one per cycle, so the mean
+beat of an unloaded 256-byte burst takes 3.5 cycles more. That leaves about 37.6 - 28.5 = 9 cycles
+(5 at 28.7 beats outstanding) for every wait in the splitter, the queues, the DRAM and on R, while
+the data bus and each port's R channel are 85% busy.
+
+Measured in ``perf_stream`` (seed 1, default map):
+
+=======================================================  ====================================
+Measure                                                  Value
+=======================================================  ====================================
+Unloaded page-miss read, AR to R (AR to RD)              29 cycles (14)
+Unloaded page-hit read, AR to R (AR to RD)               24 cycles (9)
+Loaded mean over the window                              42.8 cycles, 53,609 beats
+Beats per port before the queue, queued, after RD        8.4, 6.9, 13.4
+DFI data phases busy                                     67.01%
+Column commands per pseudo-channel per cycle             1.340 (PC0 and PC1)
+Activates, and those that reopen the last closed row     10,335 and 6,938 (5.2 columns each)
+=======================================================  ====================================
+
+Idle data phases
+~~~~~~~~~~~~~~~~
+
+``perf_stream`` gives each column slot (two per pseudo-channel per cycle, two data phases each) that
+carries no RD or WR one cause. It sees only the ports and the DRAM model. A read beat counts as
+queued from its split cycle plus the unloaded page-hit delay from AR to RD until its RD, where a
+port splits one beat per cycle from the AR handshake on. The causes are tested in this order:
+
+1. No read is queued in the pseudo-channel.
+2. Write or turnaround: a WR of the pseudo-channel was placed within WL + 2 + tWTR_L CK before the
+   slot.
+3. Refresh, bank not open or bank in tRCD, by the queued read closest to issue: its bank is in tRFC,
+   or closed or open to another row, or open to its row but within tRCD.
+4. tCCD_L: every ready read (bank open to its row, tRCD met) is in the bank group of the other slot
+   of the cycle or of slot 1 of the cycle before.
+5. Two reads from one port: the remaining ready reads belong to the port of the other slot's read.
+6. Ready, not issued: anything else, such as return credits or the pick itself.
+
+=========================  ==========  ==========
+Cause (share of phases)    PC0         PC1
+=========================  ==========  ==========
+No read queued             0.03%       0.02%
+Write or turnaround        0.00%       0.00%
+Refresh                    0.09%       0.01%
+Bank not open              1.24%       1.31%
+Bank in tRCD               13.17%      14.54%
+tCCD_L, one bank group     17.84%      15.63%
+Two reads from one port    0.59%       0.47%
+Ready, not issued          0.04%       0.99%
+=========================  ==========  ==========
+
+Target 1 is missed at 67.01%. Fewer than two reads per open page wait in the queue, because 21.8 of
+a port's 28.7 outstanding beats sit before the queue or between RD and R. A page therefore closes
+with its last queued hit while the next beats of its stream are still in the insert pipeline, and
+two thirds of all activates reopen the row that was just closed. The two largest causes (tCCD_L and
+tRCD) both come from this shortage of queued reads, not from the map. Maps tried through the MAP_SEL
+registers gave 57% to 67%.
+
 Read latency bound
 ------------------
 
