@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it, recomputed its budgets and reported faults with a failing case. A second pass
-(C1 to C5) checked ordering, batching and power corners against the fixed plan. Every finding below is
-fixed in the plan and in the interface specification, and each names the test or run that covers it.
+(C1 to C5) checked ordering, batching and power corners against the fixed plan. S1 came from the
+first measurement of target 1 and changed the default address map. Every finding below is fixed in
+the plan and in the interface specification, and each names the test or run that covers it.
 
 Findings
 --------
@@ -97,6 +98,17 @@ Findings
      - Timing violation
      - Reset drives ``dfi_reset_n`` low, the DRAM model drops its state and init starts from power-up.
      - ``reset_mid_traffic``
+   * - S1
+     - The first default map spreads a 256-byte burst over both pseudo-channels and all four bank
+       groups, so each page gets one column per burst. Four streams keep about 16 pages open per
+       pseudo-channel with at most four queued hits each, the adaptive policy closes every page
+       with its last hit, and streaming reaches 46.55% with 2.0 columns per activate.
+     - Target missed
+     - Default map with col[2:0] above the pseudo-channel bit and two bank groups per stream, eight
+       columns of a page per 512 bytes (specification, Address map). Streaming rises to 67.01% with
+       5.2 columns per activate and stays below target, bound by the read path latency
+       (specification, Read path budget).
+     - ``perf_stream``
    * - C1
      - A younger read forwards from a full write while an older read of the same block and ID waits,
        and the older read then returns a later write.
@@ -131,8 +143,8 @@ Findings
        and tXS.
      - ``sr_under_traffic``
 
-One covering test still fails and is listed as a known issue in the README: ``perf_stream`` (R11,
-target 1 is missed with the hash on). ``batch_read_turn`` (C2) passes since the test counts only
+One covering test still fails and is listed as a known issue in the README: ``perf_stream`` (R11
+and S1, target 1 is missed with the hash on and the new map). ``batch_read_turn`` (C2) passes since the test counts only
 reads that the specification guarantees to be queued. The synthesis runs named for R9 and R10 show
 that the pick and the RAW lookup are no longer the worst paths, but the full design does not meet
 360 MHz yet.
