@@ -116,7 +116,7 @@ module tb_regs;
       8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 16, 10, 10, 8, 10, 8, 8
   };
   logic [31:0] map_sel_reset[7] = '{
-      32'h0802_0100, 32'h0504_0309, 32'h0B0A_0706, 32'h0F0E_0D0C, 32'h1312_1110, 32'h1716_1514,
+      32'h0807_0400, 32'h0302_0109, 32'h0B0A_0605, 32'h0F0E_0D0C, 32'h1312_1110, 32'h1716_1514,
       32'h0000_0018
   };
   logic [31:0] map_hash_reset[4] = '{32'h1111, 32'h2222, 32'h4444, 32'h0888};
@@ -242,9 +242,9 @@ module tb_regs;
           cfg.timing.mrd == 12, "cfg timing reset");
     check(cfg.map.hash_en && cfg.map.hash_mask[0] == 15'h1111 && cfg.map.hash_mask[3] == 15'h0888,
           "cfg hash reset");
-    check(cfg.map.sel.pc == 0 && cfg.map.sel.bg[0] == 1 && cfg.map.sel.bg[1] == 2 &&
-          cfg.map.sel.ba[0] == 8 && cfg.map.sel.ba[1] == 9 && cfg.map.sel.col[0] == 3 &&
-          cfg.map.sel.col[4] == 7 && cfg.map.sel.row[0] == 10 && cfg.map.sel.row[14] == 24,
+    check(cfg.map.sel.pc == 0 && cfg.map.sel.bg[0] == 4 && cfg.map.sel.bg[1] == 7 &&
+          cfg.map.sel.ba[0] == 8 && cfg.map.sel.ba[1] == 9 && cfg.map.sel.col[0] == 1 &&
+          cfg.map.sel.col[4] == 6 && cfg.map.sel.row[0] == 10 && cfg.map.sel.row[14] == 24,
           "cfg map select reset");
     check(init_table[7].cmd == ROW_REFAB && init_table[7].last && init_table[7].wait_ck == 504 &&
           init_table[7].pc_mask == 2'b11, "init table entry 7 reset");
