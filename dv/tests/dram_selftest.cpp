@@ -429,9 +429,10 @@ class DramCheckerInLoop : public Test, public Listener {
     h.axi(0).write_block(1, address_, data);
   }
 
+  // The read is sent only once the WR is on the DFI. A read queued earlier is served first, and the
+  // WR then comes too late after its ACT to be flagged.
   void tick(Harness& h) override {
-    if (b_seen_ && !read_queued_) {
-      // Another row of the same bank under the default map, so the read needs its own ACT
+    if (b_seen_ && write_placed_ && !read_queued_) {
       h.axi(0).read_incr(2, address_ ^ (1u << 20), 1);
       read_queued_ = true;
     }
@@ -449,6 +450,7 @@ class DramCheckerInLoop : public Test, public Listener {
 
   void on_dram_cmd(const DramCommand& command) override {
     if (command.op == DramOp::kRd || command.op == DramOp::kWr) columns_++;
+    if (command.op == DramOp::kWr) write_placed_ = true;
   }
 
   uint64_t budget() const override { return 20000; }
@@ -456,6 +458,7 @@ class DramCheckerInLoop : public Test, public Listener {
  private:
   uint32_t address_ = 0;
   bool b_seen_ = false;
+  bool write_placed_ = false;
   bool read_queued_ = false;
   bool r_seen_ = false;
   unsigned columns_ = 0;
