@@ -1173,7 +1173,7 @@ Loaded mean over the window                              42.8 cycles, 53,609 bea
 Beats per port before the queue, queued, after RD        8.4, 6.9, 13.4
 DFI data phases busy                                     67.01%
 Column commands per pseudo-channel per cycle             1.340 (PC0 and PC1)
-Activates, and those that reopen the last closed row     10,335 and 6,938 (5.2 columns each)
+Activates, and those that reopen the last closed row     10,335 and 6,938 (5.2 columns per ACT)
 =======================================================  ====================================
 
 Idle data phases
@@ -1181,8 +1181,9 @@ Idle data phases
 
 ``perf_stream`` gives each column slot (two per pseudo-channel per cycle, two data phases each) that
 carries no RD or WR one cause. It sees only the ports and the DRAM model. A read beat counts as
-queued from its split cycle plus the unloaded page-hit delay from AR to RD until its RD, where a
-port splits one beat per cycle from the AR handshake on. The causes are tested in this order:
+queued from the first cycle in which it could issue unloaded until its RD. That cycle is its split
+cycle plus the unloaded page-hit delay from AR to RD, and a port splits one beat per cycle from its
+AR handshake on. The causes are tested in this order:
 
 1. No read is queued in the pseudo-channel.
 2. Write or turnaround: a WR of the pseudo-channel was placed within WL + 2 + tWTR_L CK before the
@@ -1209,10 +1210,10 @@ Ready, not issued          0.04%       0.99%
 
 Target 1 is missed at 67.01%. Fewer than two reads per open page wait in the queue, because 21.8 of
 a port's 28.7 outstanding beats sit before the queue or between RD and R. A page therefore closes
-with its last queued hit while the next beats of its stream are still in the insert pipeline, and
-two thirds of all activates reopen the row that was just closed. The two largest causes (tCCD_L and
-tRCD) both come from this shortage of queued reads, not from the map. Maps tried through the MAP_SEL
-registers gave 57% to 67%.
+with its last queued hit while the next beats of its stream are still in the port or the insert
+pipeline, and two thirds of all activates reopen the row that was just closed. The two largest
+causes (tCCD_L and tRCD) both come from this shortage of queued reads, not from the map. Maps tried
+through the MAP_SEL registers gave 57% to 67%.
 
 Read latency bound
 ------------------
