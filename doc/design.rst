@@ -59,13 +59,23 @@ Interfaces between units
 - The arbiters keep credits for queue entries and, for writes, for even and odd write-buffer slots.
   The queues hand credits back as entries and slots free. Lane 0 takes an even slot and lane 1 an
   odd slot, so the two inserts of a cycle never meet in one RAM bank.
-- A read inserted in cycle t looks up the write queue's registered state of cycle t. A write picked
-  in cycle t broadcasts its tag in the same cycle, which also releases a read inserted in cycle t.
-- Queue views are registered. A pick in cycle t marks its entry issued, the entry pops in cycle t+1,
-  and its payload comes out of the queue in cycle t+1.
-- The bank timing unit sees each command in its pick cycle and gives readiness for the next cycle's
-  picks, per column slot, at CK resolution. Every command then passes the same fixed pipeline, so
-  relative timing is kept.
+- The issue loop of a pseudo-channel has two stages. The search of cycle t reads registered state
+  only and registers its picks (two columns and one row command) in the issue registers of the
+  scheduler. In cycle t+1 those flops are the commands: they drive the command pipeline, the CAM
+  issued marks, the policy's hit broadcasts and bypass increments, the bank timers, the refresh
+  debt, the credit counters and the event counters.
+- A pick names its queue entry by payload pointer, because entries pop between search and issue
+  and a position registered in cycle t names another entry in cycle t+1. The CAM marks the entry
+  whose pointer matches, the mark shows in the view of t+2 and the entry pops at the end of t+2.
+  The payload is read by pointer and comes out of the queue in cycle t+2.
+- A read inserted in cycle t looks up the write queue's registered state of cycle t. A write in the
+  issue registers in cycle t broadcasts its tag in the same cycle, which also releases a read
+  inserted in cycle t. The forward pin of a read and its source slot arrive one cycle after its
+  insert.
+- The bank timing unit registers, at the end of cycle t, whether each command is legal in cycle
+  t+2 given every command up to the issue registers of t. The search of t+1 corrects this with the
+  issue registers it sees (listed under Scheduler below), so every command keeps its CK spacing.
+  Every command then passes the same fixed pipeline, so relative timing is kept.
 - Each pseudo-channel keeps credits for the read return: one per read in flight and one per
   forwarded block waiting for its turn.
 - The DFI mux registers every command and write-data phase once.
@@ -77,7 +87,10 @@ Each queue is a 64-entry CAM whose position is age. Only the arbitration fields 
 row, column, port, hit, issued, bypass count, RAW state and a pointer into the payload flops. The
 payload is written once at insert and read once at issue. Two entries can be pushed at the tail and
 two popped from any position in one cycle. The compaction select comes from the registered issued
-marks, so each entry takes its next value from itself, +1 or +2, through one level of muxes.
+marks, so each entry takes its next value from itself, +1 or +2, through one level of muxes. The
+payload arrays sit behind the RAM wrapper. It has one write and one read port, so each insert lane
+writes its own copy per read port, and a bit per pointer says which lane wrote last. The write
+queue's entries and write-buffer slots are parameters, so it can be laid out at a reduced size.
 
 The write buffer holds 128 slots per pseudo-channel as two copies (one per column slot) of two
 banks (even and odd slots). Each bank is a 64 x 256 RAM with one read and one write port, so two
@@ -88,27 +101,55 @@ Page policy
 -----------
 
 The policy follows "Adaptive DRAM Page Policy to Optimize for Temporal Access Locality" (section
-Description). Hit bits in both queues are kept current by broadcasts of the commands picked in each
-cycle. The auto-precharge of a column is decided in its pick cycle from registered per-bank
-page-match flags, so the bank timing unit knows at once that the bank is closing. Bypass counts are
-kept per entry, because a single shared counter reset when the oldest request leaves cannot bound
-the count of the next-oldest request.
+Description). Hit bits in both queues are kept current by broadcasts of the commands in the issue
+registers. A column's auto-precharge bit is chosen by the search, so the bank timing unit knows
+in the issue cycle that the bank is closing. Bypass counts are kept per entry, because a single
+shared counter reset when the oldest request leaves cannot bound the count of the next-oldest
+request.
 
-The page-match and per-direction hit flags count every queued hit, including a read that waits on a
-write. An entry picked in the previous cycle stays in the queue view until it pops, so the view
-carries an issued bit and such entries are left out. Bypass-limited flags are read from the
-registered view against the limit of the previous cycle. That gives the same flags as predicting
-them from the previous cycle's picks and increments, and keeps the late picks off those paths. The
-bypass and disable events leave the unit unregistered, because the counters register their inputs.
+The search reads these outputs of the policy:
+
+- a blocked mask of the search direction's queue, by view position: an older request of the bank
+  waits for another row and has reached the limit, or waits at all while refresh of the bank is
+  urgent,
+- a near-blocked mask: an older waiting request of the bank is one below the limit. Its increment
+  may be in flight, so the search blocks such an entry when the issue registers hold a column hit
+  to that bank. That block lasts one cycle and keeps the bound exact,
+- the auto-precharge bit per bank, from registered "two or more" and "three or more" queued-hit
+  flags and registered at-limit and near-limit flags, selected by the issue registers,
+- the extra auto-precharge bit of a batch's last columns, and the banks that want a precharge.
+
+The page-match flags count every queued hit, including a read that waits on a write, and leave out
+the entries already issued or held in the issue registers. The at-limit and near-limit flags count
+the increments applied in their own cycle. The bypass and disable events leave the unit from flops.
 
 Scheduler
 ---------
 
-The issue loop closes in one cycle from registered state. The column pick runs 16 disjoint searches,
-one per bank group and port, for the oldest eligible entry, then takes the oldest of the 16
-candidates and the oldest remaining one with another bank group and port by 6-bit position
-compares. Two 64-entry searches in series would not fit the cycle. The command, its auto-precharge
-bit and the payload read are pipelined after the pick.
+The column search runs 16 disjoint searches, one per bank group and port, for the oldest eligible
+entry, then takes the oldest of the 16 candidates and the oldest remaining one with another bank
+group and port by 6-bit position compares. Two 64-entry searches in series would not fit the cycle.
+The picks, with their entry pointer, bank, row, column and auto-precharge bit, are registered, and
+the command pipeline and the payload read follow the issue registers.
+
+Every unit sees a command one cycle after its search, so the search corrects its registered inputs
+with the issue registers:
+
+- entries held in the issue registers are left out by pointer,
+- a bank given an ACT takes no column, ACT, PRE or refresh in the next search,
+- a bank given a PRE, a column with auto-precharge, a REFPB, or every bank after PREA or REFAB, takes
+  no column, ACT, PRE or refresh,
+- the refresh request is masked while the issue registers hold a refresh,
+- tCCD_S/L, tWTR_S/L, tRTW, the read and write to precharge spacing, tRRD_S/L and tFAW between the
+  issue registers and the next picks are applied per slot from flags precomputed from the timing
+  registers,
+- every credit (return tags, forward buffer, write-buffer read ports) is the registered count less
+  what the issue registers use.
+
+A bank group that took a column in slot k can take slot k again in the next cycle, four CK later,
+so two columns per cycle stay sustainable. The extra stage adds one cycle to every read. Note that
+a column to a bank opened by the previous cycle's ACT can come no earlier than two cycles after it,
+which costs a cycle only where tRCD is 6 CK or less.
 
 Read return
 -----------
