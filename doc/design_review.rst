@@ -143,6 +143,79 @@ Findings
        and tXS.
      - ``sr_under_traffic``
 
+Review of the pipelined issue loop
+----------------------------------
+
+The first full synthesis missed 2,778 ps by 511 ps (``make synth``) on paths that start at the
+refresh target and the all-bank mode, run through the scheduler's picks and end in state updated in
+the pick's own cycle: the CAM issued and hit bits (-511 ps), the write queue (-499 ps), the bank
+timers (-467 ps), the scheduler (-335 ps) and the page policy (-277 ps). The scheduler's own layout
+missed by 776 ps on the same paths (``make pnr``). The plan was revised so that the search
+registers its picks and every unit acts on them one cycle later (design notes, Scheduler). The
+first measurement of target 1 (46.55%, finding S1) was reviewed at the same time. One reviewer read
+the requirements and the revised plan and worked the cases below through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A pick registered by queue position marks the wrong entry. In cycle t-1 entries 0 and 1 are
+       picked, in cycle t entry 5 is picked and "5" is registered. Entries 0 and 1 pop, entry 5
+       moves to 3 and another entry moves to 5, which is marked in t+1. That entry pops unsent and
+       the picked one is picked again.
+     - Lost and duplicated requests
+     - Picks name their entry by payload pointer, which never moves. The issued marks and the
+       older-than masks of the bypass increments compare pointers, and a checker asserts that the
+       marked entry holds the pick's pointer.
+     - ``pipe_stream_dual_column``, ``unit/reorder_cam`` (picks in consecutive cycles), the reorder
+       CAM proof
+   * - P2
+     - A REFPB of bank b is picked in cycle t. In t+1 the registered refresh request still names b
+       and b still looks idle, so REF b is picked again or an ACT to b goes out inside tRFCpb, and
+       the debt drops twice.
+     - Timing violation, refresh debt
+     - In the next search a bank given REFPB (every bank after REFAB) is neither free nor
+       refreshable, the refresh request is masked while the issue registers hold a refresh, and
+       tRFC is part of the per-slot relations.
+     - ``pipe_refresh_act_per_bank``, ``pipe_refresh_act_all_bank``
+   * - P3
+     - At bypass limit 1 request A waits on bank b with count 0. Hits H1 and H2 to b are searched in
+       consecutive cycles. The limit flags of the second search were formed before H1's increment,
+       so both issue and A reaches 2 (at limit 8: 7, 8, 9).
+     - Bypass bound broken
+     - A registered near-limit flag per request (one below the limit). The search blocks a hit that
+       is younger than such a request when the issue registers hold a hit to its bank.
+     - ``bypass_limit_1``, ``bypass_limit_8`` (hits in consecutive cycles), the bypass-bound proof
+   * - P4
+     - The forward buffer has two free entries. Two forwards are searched in cycle t, and the search
+       of t+1 still reads two free entries and takes two more, so four blocks arrive for two
+       entries.
+     - Data corruption or hang
+     - The search tests every credit as the registered count less what the issue registers use. A
+       checker asserts that no credit counter goes below zero.
+     - ``fwd_credit_long_rl`` (forwards in consecutive cycles), ``rr_partition_full``
+   * - P5
+     - The first fix proposed for target 1 lifted the workload's cap of 32 outstanding read beats
+       per port after the measurement. At 46.6% the read queue held about 45 entries per
+       pseudo-channel while its data bus idled half the time, so the controller was the limit, not
+       the cap.
+     - Target missed, workload changed after measurement
+     - The workload stays as fixed. The cap makes the read path a budget of 37 cycles of loaded
+       latency at 85% (specification, Read path budget), and the map and the read path are
+       improved from a per-cycle account of idle data phases.
+     - ``perf_stream`` with its idle-phase account and latencies
+
+Three more directed tests cover the one-cycle correction: an ACT followed at once by a column to
+its bank (``pipe_act_column_next_cycle``), a column with auto-precharge followed by a hit to the
+same bank (``pipe_ap_close_new_hit``), and a write that releases a read waiting on it
+(``pipe_raw_release``).
+
 One covering test still fails and is listed as a known issue in the README: ``perf_stream`` (R11
 and S1, target 1 is missed with the hash on and the new map). ``batch_read_turn`` (C2) passes since the test counts only
 reads that the specification guarantees to be queued. The synthesis runs named for R9 and R10 show
