@@ -59,7 +59,7 @@ if [ -f "$results/6_final.v" ]; then
   cp -r "$out/synth/stages" "$eq/in/stages"
   . "$root/tools/equiv.sh"
   verdict=$(equiv_check "$eq" "$unit" "$cores" 1800 \
-    $(make -s -f "$FLOW_HOME/Makefile" $flow_args print-WC_NLDM_LIB_FILES | sed 's/^[^:]*: *//')) ||
+    $(make -s -f "$FLOW_HOME/Makefile" $flow_args print-WC_LIB_FILES | sed 's/^[^:]*: *//')) ||
     status=1
   echo "$unit equivalence $verdict"
 else
@@ -67,11 +67,12 @@ else
 fi
 
 # RESET FROM X
-# Outputs in PNR_PAYLOAD are qualified by a valid output of the unit and are not checked.
+# Outputs in PNR_PAYLOAD are qualified by a valid output of the unit and are not checked. The
+# register-file macros run from their simulation models.
 reset=none
 if [ -f "$results/6_final.v" ]; then
   if python3 tools/reset_from_x.py "$unit" "$results/6_final.v" "$out/reset_x" \
-      --payload ${PNR_PAYLOAD:-}; then
+      --payload ${PNR_PAYLOAD:-} --models $(cat rtl/sbm_macro_models.f); then
     reset=known
   else
     reset=unknown
