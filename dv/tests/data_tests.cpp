@@ -562,6 +562,120 @@ class RawPartialLowQueue : public CheckedTest {
 };
 SBM_REGISTER_TEST("raw_partial_low_queue", RawPartialLowQueue);
 
+// FULL WRITE BEHIND AN OLDER READ OF THE BLOCK
+// Read R1 of block X waits in the read queue behind older row misses of its bank. A full write W
+// to X then returns its B, and read R2 of X follows. R1 is still unissued, so R2 may not be
+// forwarded and waits for W. Ports 1 to 3 keep reads of three banks eligible all the time and
+// nothing else writes, so only the RAW trigger can start the write batch that W needs.
+class RawFullBehindOlderRead : public CheckedTest {
+  void run(Harness& h) override {
+    init(h);
+    latency_.set_enabled(true);
+    Draw draw(h.seed());
+    AddressMap map = AddressMap::defaults();
+
+    // Block and banks
+    int pc = int(draw.below(kNumPc));
+    int banks[3];
+    banks[0] = int(draw.below(kNumBanks));
+    do banks[1] = int(draw.below(kNumBanks)); while (banks[1] == banks[0]);
+    do banks[2] = int(draw.below(kNumBanks)); while (banks[2] == banks[0] || banks[2] == banks[1]);
+    int row = int(draw.below(kNumRows));
+    uint32_t block = page_address(pc, banks[0], row, int(draw.below(kNumCols)));
+    target_ = map.location(block);
+    dfi_.on_column = [this](const DramCommand& command, int open_row) {
+      if (open_row < 0) return;
+      uint32_t location = uint32_t(command.pc) << 24 | uint32_t(command.bank) << 20 | uint32_t(open_row) << 5 |
+                          uint32_t(command.col);
+      if (location != target_) return;
+      if (command.op == DramOp::kRd) reads_.push_back(command.cycle);
+      if (command.op == DramOp::kWr) writes_.push_back(command.cycle);
+    };
+
+    // Older value of X in the DRAM
+    h.axi(0).write_block(4, block, draw.block());
+    settle(h, 4000, "first write of the block");
+    for (int i = 0; i < 4000 && writes_.empty(); i++) cycles(h, 1);
+    expect(h, writes_.size() == 1, "first write of the block did not reach the DRAM");
+    reads_.clear();
+    writes_.clear();
+
+    // Row misses on three banks
+    traffic_.set_limits(16, 16);
+    for (int p = 1; p < kNumPorts; p++) {
+      auto d = std::make_shared<Draw>(h.seed() * 11 + uint64_t(p));
+      int bank = banks[p - 1];
+      traffic_.set_source(p, [=](Access& access) {
+        int other = int(d->below(kNumRows));
+        if (other == row) other ^= 1;
+        access = read_access(uint8_t(d->below(kIdCount)), page_address(pc, bank, other, int(d->below(kNumCols))));
+        return true;
+      });
+    }
+    cycles(h, 400);
+
+    // R1, then W once R1 is queued, then R2 after W's B
+    first_read_ = h.axi(0).read_incr(1, block, 1);
+    for (int i = 0; i < 200 && !first_ar_; i++) cycles(h, 1);
+    cycles(h, 10);
+    write_ = h.axi(0).write_block(2, block, draw.block());
+    for (int i = 0; i < 400 && !write_b_; i++) cycles(h, 1);
+    expect(h, write_b_ != 0, "no B for the full write within 400 cycles");
+    second_read_ = h.axi(0).read_incr(3, block, 1);
+
+    // Steady reads while R2 waits
+    uint64_t bound = kLatencyBound + uint64_t(h.dram().read_delay() + 3) / 4;
+    for (uint64_t i = 0; i < bound + 200 && !second_r_; i++) cycles(h, 1);
+    traffic_.stop();
+    settle(h, 40000, "reads after the stream");
+
+    // Case created
+    expect(h, first_ar_ && write_b_ && second_ar_ && first_ar_ < write_b_ && write_b_ < second_ar_,
+           "AR of R1 (cycle %llu), B of W (cycle %llu) and AR of R2 (cycle %llu) out of order",
+           (unsigned long long)first_ar_, (unsigned long long)write_b_, (unsigned long long)second_ar_);
+    expect(h, !reads_.empty() && reads_.front() > second_ar_ + 8,
+           "R1 was not waiting unissued when R2 entered: first RD of the block at cycle %llu, AR of R2 at cycle %llu",
+           reads_.empty() ? 0ull : (unsigned long long)reads_.front(), (unsigned long long)second_ar_);
+
+    // R2 waited for W and read the DRAM
+    expect(h, reads_.size() == 2 && writes_.size() == 1 && writes_.front() < reads_.back(),
+           "expected RD, WR and RD of the block with the last RD after the WR, saw %zu RD and %zu WR",
+           reads_.size(), writes_.size());
+    uint64_t latency = second_r_ ? second_r_ - second_ar_ : h.cycle() - second_ar_;
+    expect(h, second_r_ && latency <= bound, "R2 took %llu cycles from AR with reads eligible throughout, bound %llu",
+           (unsigned long long)latency, (unsigned long long)bound);
+    h.note("R1 AR %llu, W B %llu, R2 AR %llu, RDs of the block %zu (first at %llu), WR at %llu, R2 latency %llu",
+           (unsigned long long)first_ar_, (unsigned long long)write_b_, (unsigned long long)second_ar_, reads_.size(),
+           reads_.empty() ? 0ull : (unsigned long long)reads_.front(),
+           writes_.empty() ? 0ull : (unsigned long long)writes_.front(), (unsigned long long)latency);
+  }
+
+  void on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) override {
+    if (port != 0) return;
+    if (burst.serial == first_read_) first_ar_ = cycle;
+    if (burst.serial == second_read_) second_ar_ = cycle;
+  }
+  void on_b(uint64_t cycle, int port, uint8_t, uint8_t, const AxiWriteBurst* burst) override {
+    if (port == 0 && burst && burst->serial == write_) write_b_ = cycle;
+  }
+  void on_r(uint64_t cycle, int port, uint8_t, const Block&, uint8_t, bool, const AxiReadBurst* burst,
+            int) override {
+    if (port == 0 && burst && burst->serial == second_read_) second_r_ = cycle;
+  }
+
+  uint32_t target_ = 0;
+  std::vector<uint64_t> reads_;
+  std::vector<uint64_t> writes_;
+  uint64_t first_read_ = 0;
+  uint64_t second_read_ = 0;
+  uint64_t write_ = 0;
+  uint64_t first_ar_ = 0;
+  uint64_t second_ar_ = 0;
+  uint64_t write_b_ = 0;
+  uint64_t second_r_ = 0;
+};
+SBM_REGISTER_TEST("raw_full_behind_older_read", RawFullBehindOlderRead);
+
 // RESET WITH AN ACCESS IN THE FIRST CYCLE
 // Resets the controller, then reads STATUS on the APB and raises a read and a write on every port
 // in the first cycle after the reset. The AXI requests must wait for a new initialization, which
