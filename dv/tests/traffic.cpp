@@ -245,6 +245,34 @@ void Traffic::set_limits(unsigned read_beats, unsigned write_beats) {
   write_limit_ = write_beats;
 }
 
+void Traffic::set_error_share(double share, uint64_t seed) {
+  error_share_ = share;
+  error_draw_ = std::make_unique<Draw>(seed);
+}
+
+// The beat count is kept, so a write keeps its data. A WRAP length error is only drawn where the
+// length is already illegal for WRAP.
+void Traffic::make_error(Access& access) {
+  Draw& d = *error_draw_;
+  AxiAddress& address = access.address;
+  switch (d.below(4)) {
+    case 0:
+      address.addr |= d.below(2) ? 0x40000000u : 0x80000000u;
+      break;
+    case 1:
+      address.size = uint8_t(6 + d.below(2));
+      break;
+    case 2: {
+      bool legal = address.len == 1 || address.len == 3 || address.len == 7 || address.len == 15;
+      address.burst = legal ? uint8_t(3) : uint8_t(kBurstWrap);
+      break;
+    }
+    default:
+      address.burst = 3;
+      break;
+  }
+}
+
 void Traffic::stop() {
   for (auto& port : ports_) {
     port.ended = true;
@@ -262,6 +290,9 @@ void Traffic::tick(Harness& h) {
         if (!port.source(port.held)) {
           port.ended = true;
           break;
+        }
+        if (error_draw_ && double(error_draw_->below(1u << 20)) < error_share_ * double(1u << 20)) {
+          make_error(port.held);
         }
         port.holding = true;
       }
@@ -325,7 +356,7 @@ void LatencyMonitor::on_r(uint64_t cycle, int port, uint8_t id, const Block&, ui
   uint64_t latency = cycle - found->second;
   beats_++;
   worst_ = std::max(worst_, latency);
-  if (enabled_ && bound_ && latency > bound_ && harness_) {
+  if (enabled_ && allowed_ && bound_ && latency > bound_ && harness_) {
     harness_->error("port %d: read ID %u beat %d at 0x%08x took %llu cycles from AR (cycle %llu), bound %llu",
                     port, id, beat, burst->address.addr, (unsigned long long)latency,
                     (unsigned long long)found->second, (unsigned long long)bound_);
@@ -446,6 +477,19 @@ void CheckedTest::start(Harness& h) {
   if (read_delay_ >= 0) h.dram().set_read_delay(read_delay_);
   latency_.set_bound(kLatencyBound + uint64_t(h.dram().read_delay() + 3) / 4);
 
+  // Back-pressure, register writes and resets break the assumptions of the latency bound, and each
+  // reset costs a new initialization, so the budget doubles.
+  if (disturbances_) {
+    disturb_draw_ = std::make_unique<Draw>(h.seed() * 0x9e3779b97f4a7c15ull + 0x5bd1e995u);
+    latency_.set_allowed(false);
+    h.set_budget(2 * budget());
+    next_knobs_ = h.cycle();
+    next_register_ = h.cycle() + 500 + disturb_draw_->below(1000);
+    next_reset_ = h.cycle() + 4000 + disturb_draw_->below(16000);
+    resets_left_ = 1 + unsigned(disturb_draw_->below(3));
+  }
+  if (disturbances_ & kErrors) traffic_.set_error_share(0.05, h.seed() * 0x2545f4914f6cdd1dull + 7);
+
   run(h);
   if (drain_at_end_) settle(h, 200000, "end of test");
 }
@@ -463,10 +507,16 @@ void CheckedTest::finish(Harness& h) {
   for (const auto& text : ref_.first_failures()) h.note("first reference model failures: %s", text.c_str());
   h.note("read latency: %llu beats, worst %llu cycles", (unsigned long long)latency_.beats(),
          (unsigned long long)latency_.worst());
+  if (disturbances_) {
+    h.note("disturbances: %u resets, %u back-pressure changes, %u register events (%u rejected writes, %u "
+           "self-refresh requests)",
+           disturbed_.resets, disturbed_.knobs, disturbed_.writes, disturbed_.rejected, disturbed_.self_refresh);
+  }
 }
 
 void CheckedTest::cycles(Harness& h, uint64_t count) {
   for (uint64_t i = 0; i < count; i++) {
+    if (disturbances_) disturb(h);
     traffic_.tick(h);
     dfi_.sample(h);
     h.step();
@@ -480,6 +530,170 @@ bool CheckedTest::drain(Harness& h, uint64_t max_cycles) {
     cycles(h, 1);
   }
   return false;
+}
+
+// DISTURBANCES
+
+void CheckedTest::disturb(Harness& h) {
+  if (sr_release_ && h.cycle() >= sr_release_) {
+    ctrl_ &= ~reg::kCtrlSrReq;
+    sr_release_ = 0;
+    h.apb_write_ok(reg::kCtrl, ctrl_);
+  }
+  if ((disturbances_ & kBackpressure) && h.cycle() >= next_knobs_) {
+    random_knobs(h);
+    disturbed_.knobs++;
+    next_knobs_ = h.cycle() + 300 + disturb_draw_->below(3000);
+  }
+  if ((disturbances_ & kRegisterWrites) && h.cycle() >= next_register_) {
+    random_register(h);
+    disturbed_.writes++;
+    next_register_ = h.cycle() + 100 + disturb_draw_->below(1400);
+  }
+  if ((disturbances_ & kResets) && resets_left_ && h.cycle() >= next_reset_) {
+    random_reset(h);
+    resets_left_--;
+    next_reset_ = h.cycle() + 5000 + disturb_draw_->below(15000);
+  }
+}
+
+// Each port gets full speed, random gaps, or responses held off most of the time. No probability
+// is zero, so every stretch drains.
+void CheckedTest::random_knobs(Harness& h) {
+  Draw& d = *disturb_draw_;
+  auto probability = [&d](double low) { return low + (1.0 - low) * double(d.below(1000)) / 1000.0; };
+  for (int p = 0; p < kNumPorts; p++) {
+    AxiKnobs& knobs = h.axi(p).knobs();
+    knobs = AxiKnobs();
+    switch (d.below(4)) {
+      case 0:
+        break;
+      case 1:
+        knobs.aw_valid = probability(0.1);
+        knobs.w_valid = probability(0.1);
+        knobs.ar_valid = probability(0.1);
+        knobs.bready = probability(0.1);
+        knobs.rready = probability(0.1);
+        break;
+      case 2:
+        knobs.bready = 0.01 + 0.05 * double(d.below(100)) / 100.0;
+        knobs.rready = 0.01 + 0.05 * double(d.below(100)) / 100.0;
+        break;
+      default:
+        knobs.aw_valid = probability(0.3);
+        knobs.ar_valid = probability(0.3);
+        knobs.w_valid = probability(0.05);
+        knobs.w_before_aw = d.below(2) != 0;
+        break;
+    }
+  }
+}
+
+// Only registers the specification lets software write under traffic. REFRESH is left alone,
+// because its effect outside self-refresh is not specified.
+void CheckedTest::random_register(Harness& h) {
+  Draw& d = *disturb_draw_;
+  switch (d.below(10)) {
+    case 0:
+      h.apb_write_ok(reg::kPolicy, reg::policy(uint32_t(d.below(3)), uint32_t(1 + d.below(15))));
+      break;
+    case 1: {
+      uint32_t high = uint32_t(1 + d.below(64));
+      h.apb_write_ok(reg::kWatermark, reg::watermark(uint32_t(d.below(high)), high));
+      break;
+    }
+    case 2:
+      h.apb_write_ok(reg::kBatch, reg::batch(uint32_t(1 + d.below(64)), uint32_t(1 + d.below(64))));
+      break;
+    case 3: {
+      uint32_t weights = 0;
+      for (int p = 0; p < kNumPorts; p++) weights |= uint32_t(1 + d.below(15)) << (4 * p);
+      h.apb_write_ok(reg::kPortWeight, weights);
+      break;
+    }
+    case 4:
+      h.apb_write_ok(reg::kPortQos, uint32_t(d.below(16)));
+      break;
+    case 5: {
+      uint32_t idle = uint32_t(d.below(4) == 0 ? d.below(16) : d.below(1024));
+      h.apb_write_ok(reg::kPower, reg::power(d.below(4) != 0, idle));
+      break;
+    }
+    case 6:
+      ctrl_ = (ctrl_ & ~reg::kCtrlCntFreeze) | (d.below(2) ? reg::kCtrlCntFreeze : 0);
+      h.apb_write_ok(reg::kCtrl, ctrl_ | (d.below(2) ? reg::kCtrlCntClear : 0));
+      break;
+    case 7:
+      if (!sr_release_) {
+        ctrl_ |= reg::kCtrlSrReq;
+        disturbed_.self_refresh++;
+        sr_release_ = h.cycle() + 20 + d.below(4000);
+        h.apb_write_ok(reg::kCtrl, ctrl_);
+      }
+      break;
+    case 8:
+      h.set_port_urgent(unsigned(d.below(16)));
+      break;
+    default:
+      rejected_write(h);
+      break;
+  }
+}
+
+// A write that breaks its register's rule, or hits a locked or unmapped address, must give PSLVERR
+void CheckedTest::rejected_write(Harness& h) {
+  Draw& d = *disturb_draw_;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  switch (d.below(7)) {
+    case 0:
+      addr = reg::kPolicy;
+      data = d.below(2) ? reg::policy(3, uint32_t(1 + d.below(15))) : reg::policy(uint32_t(d.below(3)), 0);
+      break;
+    case 1: {
+      uint32_t high = uint32_t(d.below(64));
+      addr = reg::kWatermark;
+      data = d.below(2) ? reg::watermark(high + uint32_t(d.below(64 - high)), high)
+                        : reg::watermark(uint32_t(d.below(64)), uint32_t(65 + d.below(63)));
+      break;
+    }
+    case 2:
+      addr = reg::kBatch;
+      data = d.below(2) ? reg::batch(0, uint32_t(1 + d.below(64))) : reg::batch(uint32_t(1 + d.below(64)), uint32_t(65 + d.below(63)));
+      break;
+    case 3:
+      addr = reg::kPortWeight;
+      data = 0x1111u & ~(0xfu << (4 * d.below(kNumPorts)));
+      break;
+    case 4:
+      addr = reg::kRefresh;
+      data = reg::refresh(false, 0, 4);
+      break;
+    case 5:
+      addr = 0x09c + 4 * uint32_t(d.below(9));
+      data = uint32_t(d.below(1u << 31));
+      break;
+    default: {
+      // Locked registers only refuse once initialization has started
+      if (!(h.apb_read(reg::kStatus) & reg::kStatusInitStarted)) return;
+      int index = int(d.below(Timing::kCount));
+      addr = reg::kTiming + 4 * uint32_t(index);
+      data = h.timing().at(index) + 1;
+      break;
+    }
+  }
+  bool slverr = h.apb_write(addr, data);
+  disturbed_.rejected++;
+  expect(h, slverr, "APB write of 0x%08x to 0x%03x was accepted, expected PSLVERR", data, addr);
+}
+
+void CheckedTest::random_reset(Harness& h) {
+  h.note("reset in mid-traffic");
+  disturbed_.resets++;
+  h.reset();
+  ctrl_ = 0;
+  sr_release_ = 0;
+  init(h);
 }
 
 void CheckedTest::knobs(Harness& h, const AxiKnobs& knobs) {

@@ -80,6 +80,7 @@ class Traffic : public Listener {
   void set_source(int port, Source source);
   void clear_sources();
   void set_limits(unsigned read_beats, unsigned write_beats);
+  void set_error_share(double share, uint64_t seed);   // bursts turned into error bursts
   void stop();                     // ends every source, keeps what is queued in the masters
   void tick(Harness& h);
   bool exhausted() const;
@@ -102,7 +103,11 @@ class Traffic : public Listener {
     unsigned write_beats = 0;
     uint64_t resume = 0;
   };
+  void make_error(Access& access);
+
   Port ports_[kNumPorts];
+  double error_share_ = 0.0;
+  std::unique_ptr<Draw> error_draw_;
   unsigned read_limit_ = 32;
   unsigned write_limit_ = 32;
   uint64_t read_beats_done_ = 0;
@@ -115,6 +120,7 @@ class LatencyMonitor : public Listener {
  public:
   void set_bound(uint64_t cycles) { bound_ = cycles; }
   void set_enabled(bool enabled) { enabled_ = enabled; }
+  void set_allowed(bool allowed) { allowed_ = allowed; }   // false where the bound's assumptions fail
   void attach(Harness& h) { harness_ = &h; }
   uint64_t worst() const { return worst_; }
   uint64_t beats() const { return beats_; }
@@ -129,6 +135,7 @@ class LatencyMonitor : public Listener {
   std::map<uint64_t, uint64_t> pending_;   // burst serial -> AR cycle
   uint64_t bound_ = 0;
   bool enabled_ = true;
+  bool allowed_ = true;
   uint64_t worst_ = 0;
   uint64_t beats_ = 0;
 };
@@ -191,6 +198,14 @@ class BypassChecker : public Listener {
   uint64_t checked_ = 0;
 };
 
+// DISTURBANCES
+// A test variant switches these on. They draw from a generator of their own, so the sources of a
+// seed draw the same accesses as in the plain test, and only their timing and responses change.
+constexpr unsigned kResets = 1u << 0;          // resets in mid-traffic, then a new initialization
+constexpr unsigned kErrors = 1u << 1;          // SLVERR and DECERR bursts among the traffic
+constexpr unsigned kBackpressure = 1u << 2;    // random valid and ready gaps, changed now and then
+constexpr unsigned kRegisterWrites = 1u << 3;  // registers writable at any time, port_urgent, SR_REQ
+
 // CHECKED TEST
 // Every test built on this runs with the reference model and the DRAM model checks on, and ends by
 // draining the ports and checking that every burst got its response.
@@ -211,6 +226,7 @@ class CheckedTest : public Test, public Listener {
   void expect(Harness& h, bool condition, const char* format, ...) __attribute__((format(printf, 4, 5)));
   Harness& harness() { return *harness_; }
 
+  unsigned disturbances_ = 0;   // kResets, kErrors, kBackpressure, kRegisterWrites
   RefModel ref_;
   Traffic traffic_;
   LatencyMonitor latency_;
@@ -221,7 +237,30 @@ class CheckedTest : public Test, public Listener {
   bool drain_at_end_ = true;
 
  private:
+  void disturb(Harness& h);
+  void random_knobs(Harness& h);
+  void random_register(Harness& h);
+  void rejected_write(Harness& h);
+  void random_reset(Harness& h);
+
   Harness* harness_ = nullptr;
+  std::unique_ptr<Draw> disturb_draw_;
+  uint64_t next_knobs_ = 0;
+  uint64_t next_register_ = 0;
+  uint64_t next_reset_ = 0;
+  unsigned resets_left_ = 0;
+  uint32_t ctrl_ = 0;            // CTRL as last written, SR_REQ and CNT_FREEZE
+  uint64_t sr_release_ = 0;      // cycle at which SR_REQ is cleared, 0 while it is clear
+  struct {
+    unsigned resets, knobs, writes, rejected, self_refresh;
+  } disturbed_ = {};
+};
+
+// Test variant with disturbances on top of those the test has of its own
+template <class Base, unsigned kDisturbances>
+class Disturbed : public Base {
+ public:
+  Disturbed() { this->disturbances_ = kDisturbances; }
 };
 
 // Latency bound of the specification, checked where its assumptions hold
