@@ -617,5 +617,27 @@ class ResetSelfRefresh : public ResetTest {
 };
 SBM_REGISTER_TEST("reset_self_refresh", ResetSelfRefresh);
 
+// DISTURBED VARIANTS
+// The random tests again with every disturbance that each lacks of its own: resets in mid-traffic,
+// error bursts, back-pressure and register writes under traffic.
+constexpr unsigned kAllDisturbances = kResets | kErrors | kBackpressure | kRegisterWrites;
+
+using RandomMixStress = Disturbed<RandomMix, kAllDisturbances>;
+SBM_REGISTER_TEST("random_mix_stress", RandomMixStress);
+
+using BackpressureStress = Disturbed<Backpressure, kResets | kErrors | kRegisterWrites>;
+SBM_REGISTER_TEST("backpressure_stress", BackpressureStress);
+
+using QosUrgentMixStress = Disturbed<QosUrgentMix, kAllDisturbances>;
+SBM_REGISTER_TEST("qos_urgent_mix_stress", QosUrgentMixStress);
+
+using AxiErrorsStress = Disturbed<AxiErrors, kResets | kBackpressure | kRegisterWrites>;
+SBM_REGISTER_TEST("axi_errors_stress", AxiErrorsStress);
+
+// Resets of its own only, because a reset of the disturbances could open the ports while the test
+// checks that nothing is accepted before initialization.
+using ResetMidTrafficStress = Disturbed<ResetMidTraffic, kErrors | kBackpressure | kRegisterWrites>;
+SBM_REGISTER_TEST("reset_mid_traffic_stress", ResetMidTrafficStress);
+
 }  // namespace
 }  // namespace sbm
