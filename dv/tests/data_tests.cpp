@@ -634,6 +634,34 @@ SBM_REGISTER_TEST("qos_urgent_mix_stress", QosUrgentMixStress);
 using AxiErrorsStress = Disturbed<AxiErrors, kResets | kBackpressure | kRegisterWrites>;
 SBM_REGISTER_TEST("axi_errors_stress", AxiErrorsStress);
 
+using StreamingStress = Disturbed<Streaming, kAllDisturbances>;
+SBM_REGISTER_TEST("streaming_stress", StreamingStress);
+
+using LocalityStress = Disturbed<Locality, kAllDisturbances>;
+SBM_REGISTER_TEST("locality_stress", LocalityStress);
+
+using RawForwardStress = Disturbed<RawForward, kAllDisturbances>;
+SBM_REGISTER_TEST("raw_forward_stress", RawForwardStress);
+
+using WawCrossPortStress = Disturbed<WawCrossPort, kAllDisturbances>;
+SBM_REGISTER_TEST("waw_cross_port_stress", WawCrossPortStress);
+
+using RawPartialOrderStress = Disturbed<RawPartialOrder, kAllDisturbances>;
+SBM_REGISTER_TEST("raw_partial_order_stress", RawPartialOrderStress);
+
+using SameIdReadMonotonicStress = Disturbed<SameIdReadMonotonic, kAllDisturbances>;
+SBM_REGISTER_TEST("same_id_read_monotonic_stress", SameIdReadMonotonicStress);
+
+using AxiBurstsStress = Disturbed<AxiBursts, kAllDisturbances>;
+SBM_REGISTER_TEST("axi_bursts_stress", AxiBurstsStress);
+
+using FwdSlotReuseStress = Disturbed<FwdSlotReuse, kAllDisturbances>;
+SBM_REGISTER_TEST("fwd_slot_reuse_stress", FwdSlotReuseStress);
+
+// A reset loads the default timing set, so the initialization after it programs RL 63 again
+using FwdCreditLongRlStress = Disturbed<FwdCreditLongRl, kAllDisturbances>;
+SBM_REGISTER_TEST("fwd_credit_long_rl_stress", FwdCreditLongRlStress);
+
 // Resets of its own only, because a reset of the disturbances could open the ports while the test
 // checks that nothing is accepted before initialization.
 using ResetMidTrafficStress = Disturbed<ResetMidTraffic, kErrors | kBackpressure | kRegisterWrites>;
