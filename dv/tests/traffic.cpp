@@ -538,6 +538,7 @@ void CheckedTest::disturb(Harness& h) {
   if (sr_release_ && h.cycle() >= sr_release_) {
     ctrl_ &= ~reg::kCtrlSrReq;
     sr_release_ = 0;
+    h.note("disturbance: write 0x%08x to 0x%03x", ctrl_, reg::kCtrl);
     h.apb_write_ok(reg::kCtrl, ctrl_);
   }
   if ((disturbances_ & kBackpressure) && h.cycle() >= next_knobs_) {
@@ -593,51 +594,62 @@ void CheckedTest::random_knobs(Harness& h) {
 // because its effect outside self-refresh is not specified.
 void CheckedTest::random_register(Harness& h) {
   Draw& d = *disturb_draw_;
+  uint32_t addr = 0;
+  uint32_t data = 0;
   switch (d.below(10)) {
     case 0:
-      h.apb_write_ok(reg::kPolicy, reg::policy(uint32_t(d.below(3)), uint32_t(1 + d.below(15))));
+      addr = reg::kPolicy;
+      data = reg::policy(uint32_t(d.below(3)), uint32_t(1 + d.below(15)));
       break;
     case 1: {
       uint32_t high = uint32_t(1 + d.below(64));
-      h.apb_write_ok(reg::kWatermark, reg::watermark(uint32_t(d.below(high)), high));
+      addr = reg::kWatermark;
+      data = reg::watermark(uint32_t(d.below(high)), high);
       break;
     }
     case 2:
-      h.apb_write_ok(reg::kBatch, reg::batch(uint32_t(1 + d.below(64)), uint32_t(1 + d.below(64))));
+      addr = reg::kBatch;
+      data = reg::batch(uint32_t(1 + d.below(64)), uint32_t(1 + d.below(64)));
       break;
-    case 3: {
-      uint32_t weights = 0;
-      for (int p = 0; p < kNumPorts; p++) weights |= uint32_t(1 + d.below(15)) << (4 * p);
-      h.apb_write_ok(reg::kPortWeight, weights);
+    case 3:
+      addr = reg::kPortWeight;
+      for (int p = 0; p < kNumPorts; p++) data |= uint32_t(1 + d.below(15)) << (4 * p);
       break;
-    }
     case 4:
-      h.apb_write_ok(reg::kPortQos, uint32_t(d.below(16)));
+      addr = reg::kPortQos;
+      data = uint32_t(d.below(16));
       break;
     case 5: {
       uint32_t idle = uint32_t(d.below(4) == 0 ? d.below(16) : d.below(1024));
-      h.apb_write_ok(reg::kPower, reg::power(d.below(4) != 0, idle));
+      addr = reg::kPower;
+      data = reg::power(d.below(4) != 0, idle);
       break;
     }
     case 6:
       ctrl_ = (ctrl_ & ~reg::kCtrlCntFreeze) | (d.below(2) ? reg::kCtrlCntFreeze : 0);
-      h.apb_write_ok(reg::kCtrl, ctrl_ | (d.below(2) ? reg::kCtrlCntClear : 0));
+      addr = reg::kCtrl;
+      data = ctrl_ | (d.below(2) ? reg::kCtrlCntClear : 0);
       break;
     case 7:
-      if (!sr_release_) {
-        ctrl_ |= reg::kCtrlSrReq;
-        disturbed_.self_refresh++;
-        sr_release_ = h.cycle() + 20 + d.below(4000);
-        h.apb_write_ok(reg::kCtrl, ctrl_);
-      }
+      if (sr_release_) return;
+      ctrl_ |= reg::kCtrlSrReq;
+      disturbed_.self_refresh++;
+      sr_release_ = h.cycle() + 20 + d.below(4000);
+      addr = reg::kCtrl;
+      data = ctrl_;
       break;
-    case 8:
-      h.set_port_urgent(unsigned(d.below(16)));
-      break;
+    case 8: {
+      unsigned mask = unsigned(d.below(16));
+      h.note("disturbance: port_urgent 0x%x", mask);
+      h.set_port_urgent(mask);
+      return;
+    }
     default:
       rejected_write(h);
-      break;
+      return;
   }
+  h.note("disturbance: write 0x%08x to 0x%03x", data, addr);
+  h.apb_write_ok(addr, data);
 }
 
 // A write that breaks its register's rule, or hits a locked or unmapped address, must give PSLVERR
@@ -682,6 +694,7 @@ void CheckedTest::rejected_write(Harness& h) {
       break;
     }
   }
+  h.note("disturbance: write 0x%08x to 0x%03x, expecting PSLVERR", data, addr);
   bool slverr = h.apb_write(addr, data);
   disturbed_.rejected++;
   expect(h, slverr, "APB write of 0x%08x to 0x%03x was accepted, expected PSLVERR", data, addr);
