@@ -68,11 +68,19 @@ def read_lines(path):
 
 
 def read_known_issues():
+    """Reasons by test name, or by (name, seed) for a line that names a seed after the test."""
     known = {}
     for line in read_lines(KNOWN_ISSUES):
-        parts = line.split(None, 1)
-        known[parts[0]] = parts[1] if len(parts) > 1 else "(no reason given)"
+        parts = line.split(None, 2)
+        if len(parts) > 1 and parts[1].isdigit():
+            known[(parts[0], parts[1])] = parts[2] if len(parts) > 2 else "(no reason given)"
+        else:
+            known[parts[0]] = line.split(None, 1)[1] if len(parts) > 1 else "(no reason given)"
     return known
+
+
+def known_reason(known, test):
+    return known.get((test.name, test.seed), known.get(test.name))
 
 
 def run_logged(command, log_path, timeout):
@@ -308,13 +316,14 @@ def main():
                 [pool.submit(run, t) for t in order])):
             if test.build_key not in build_failure:
                 times[test.label] = round(seconds, 1)
+            issue = known_reason(known, test)
             if reason is None:
                 passed += 1
-                note = "  (listed as a known issue, now passes)" if test.name in known else ""
+                note = "  (listed as a known issue, now passes)" if issue else ""
                 print(f"PASS   {test.label:40s} {seconds:6.1f} s{note}")
-            elif test.name in known:
+            elif issue:
                 known_failed += 1
-                print(f"KNOWN  {test.label:40s} {reason}: {known[test.name]}")
+                print(f"KNOWN  {test.label:40s} {reason}: {issue}")
             else:
                 failed += 1
                 print(f"FAIL   {test.label:40s} {reason}, log {log.relative_to(ROOT)}")
