@@ -374,6 +374,48 @@ class SrDrain : public SrUnderTraffic {
 };
 SBM_REGISTER_TEST("sr_drain", SrDrain);
 
+// SELF-REFRESH REQUESTED AGAIN RIGHT AFTER AN EXIT
+// A random mix runs on every port while SR_REQ is set, cleared once SRE is placed, and set again
+// 0 to 199 cycles after the SRX, mostly while the exit still waits tXS. Every request must reach SRE
+// within the bound, and the DRAM model checks the refresh debt in between.
+class SrRequestAfterExit : public PolicyTest {
+  void run(Harness& h) override {
+    init(h);
+    Draw draw(h.seed());
+    MixShape shape;
+    shape.max_len = 3;
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed(), p, shape));
+    cycles(h, 2000);
+
+    for (int round = 0; round < 8; round++) {
+      log_.sre_cycle = 0;
+      h.apb_write_ok(reg::kCtrl, reg::kCtrlSrReq);
+      uint64_t requested = h.cycle() - 1;
+      for (uint64_t i = 0; i < kSelfRefreshBound + 200 && !log_.sre_cycle; i++) cycles(h, 1);
+      if (!log_.sre_cycle || log_.sre_cycle - requested > kSelfRefreshBound) {
+        h.error("round %d: SR_REQ written at cycle %llu, SRE %s (bound %llu cycles)", round,
+                (unsigned long long)requested, log_.sre_cycle ? "late" : "not placed",
+                (unsigned long long)kSelfRefreshBound);
+        throw TestAbort{"self-refresh entry"};
+      }
+      cycles(h, 50 + draw.below(400));
+
+      log_.srx_cycle = 0;
+      h.apb_write_ok(reg::kCtrl, 0);
+      for (int i = 0; i < 400 && !log_.srx_cycle; i++) cycles(h, 1);
+      expect(h, log_.srx_cycle != 0, "round %d: no SRX within 400 cycles of clearing SR_REQ", round);
+      uint64_t delay = draw.below(200);
+      h.note("round %d: SRE %llu cycles after SR_REQ, SR_REQ again %llu cycles after SRX", round,
+             (unsigned long long)(log_.sre_cycle - requested), (unsigned long long)delay);
+      cycles(h, delay);
+    }
+    cycles(h, 3000);
+    traffic_.stop();
+  }
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("sr_request_after_exit", SrRequestAfterExit);
+
 // READS GET THEIR TURN BETWEEN WRITE BATCHES
 // Port 0 fills the write queue with full writes, ports 1 and 2 add partial writes to a shared pool
 // that their own reads wait on, and port 3 reads blocks that are never written, so its reads are
