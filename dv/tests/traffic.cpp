@@ -479,8 +479,11 @@ void CheckedTest::start(Harness& h) {
 
   // Back-pressure, register writes and resets break the assumptions of the latency bound, and each
   // reset costs a new initialization, so the budget doubles.
+  // The test name goes into the seed, so the variants of one seed see different disturbances
+  uint64_t name_hash = 0xcbf29ce484222325ull;
+  for (char c : h.test_name()) name_hash = (name_hash ^ uint8_t(c)) * 0x100000001b3ull;
   if (disturbances_) {
-    disturb_draw_ = std::make_unique<Draw>(h.seed() * 0x9e3779b97f4a7c15ull + 0x5bd1e995u);
+    disturb_draw_ = std::make_unique<Draw>(h.seed() * 0x9e3779b97f4a7c15ull + name_hash);
     latency_.set_allowed(false);
     h.set_budget(2 * budget());
     next_knobs_ = h.cycle();
@@ -488,7 +491,7 @@ void CheckedTest::start(Harness& h) {
     next_reset_ = h.cycle() + 4000 + disturb_draw_->below(16000);
     resets_left_ = 1 + unsigned(disturb_draw_->below(3));
   }
-  if (disturbances_ & kErrors) traffic_.set_error_share(0.05, h.seed() * 0x2545f4914f6cdd1dull + 7);
+  if (disturbances_ & kErrors) traffic_.set_error_share(0.05, h.seed() * 0x2545f4914f6cdd1dull + name_hash + 7);
 
   run(h);
   if (drain_at_end_) settle(h, 200000, "end of test");
