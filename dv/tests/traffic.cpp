@@ -707,9 +707,12 @@ void CheckedTest::random_reset(Harness& h) {
   h.note("reset in mid-traffic");
   disturbed_.resets++;
   h.reset();
+  init(h);
+}
+
+void CheckedTest::on_reset(uint64_t) {
   ctrl_ = 0;
   sr_release_ = 0;
-  init(h);
 }
 
 void CheckedTest::knobs(Harness& h, const AxiKnobs& knobs) {

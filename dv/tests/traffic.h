@@ -214,6 +214,7 @@ class CheckedTest : public Test, public Listener {
   void start(Harness& h) override;
   bool done(Harness&) override { return true; }
   void finish(Harness& h) override;
+  void on_reset(uint64_t cycle) override;   // CTRL returns to zero
 
  protected:
   virtual void run(Harness& h) = 0;
