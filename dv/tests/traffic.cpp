@@ -715,6 +715,14 @@ void CheckedTest::on_reset(uint64_t) {
   sr_release_ = 0;
 }
 
+// Power commands go into the log of a disturbed run, where SR_REQ comes and goes at random
+void CheckedTest::on_dram_cmd(const DramCommand& command) {
+  if (!disturbances_ || command.pc >= 0) return;
+  if (command.op == DramOp::kSre || command.op == DramOp::kSrx) {
+    harness_->note("%s on the DFI", dram_op_name(command.op));
+  }
+}
+
 void CheckedTest::knobs(Harness& h, const AxiKnobs& knobs) {
   for (int p = 0; p < kNumPorts; p++) h.axi(p).knobs() = knobs;
 }

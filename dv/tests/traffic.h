@@ -215,6 +215,7 @@ class CheckedTest : public Test, public Listener {
   bool done(Harness&) override { return true; }
   void finish(Harness& h) override;
   void on_reset(uint64_t cycle) override;   // CTRL returns to zero
+  void on_dram_cmd(const DramCommand& command) override;
 
  protected:
   virtual void run(Harness& h) = 0;
