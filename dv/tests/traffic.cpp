@@ -477,11 +477,12 @@ void CheckedTest::start(Harness& h) {
   if (read_delay_ >= 0) h.dram().set_read_delay(read_delay_);
   latency_.set_bound(kLatencyBound + uint64_t(h.dram().read_delay() + 3) / 4);
 
-  // Back-pressure, register writes and resets break the assumptions of the latency bound, and each
-  // reset costs a new initialization, so the budget doubles.
   // The test name goes into the seed, so the variants of one seed see different disturbances
   uint64_t name_hash = 0xcbf29ce484222325ull;
   for (char c : h.test_name()) name_hash = (name_hash ^ uint8_t(c)) * 0x100000001b3ull;
+
+  // Back-pressure, register writes and resets break the assumptions of the latency bound, and each
+  // reset costs a new initialization, so the budget doubles.
   if (disturbances_) {
     disturb_draw_ = std::make_unique<Draw>(h.seed() * 0x9e3779b97f4a7c15ull + name_hash);
     latency_.set_allowed(false);
