@@ -104,22 +104,9 @@ module sbm_dfi_mux
   end
 
   // READ DATA
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mux_rddata_valid <= '0;
-    end else begin
-      mux_rddata_valid <= dfi_rddata_valid;
-    end
-  end
-
-  for (genvar c = 0; c < NUM_PC; c++) begin : g_rddata
-    for (genvar k = 0; k < NUM_PHASES; k++) begin : g_phase
-      always_ff @(posedge clk) begin
-        if (dfi_rddata_valid[c][k]) begin
-          mux_rddata[c][k] <= dfi_rddata[c][k];
-        end
-      end
-    end
-  end
+  // Read data passes straight through. The read return registers it on arrival, and a second
+  // register here would add a cycle to every read.
+  assign mux_rddata_valid = dfi_rddata_valid;
+  assign mux_rddata       = dfi_rddata;
 
 endmodule
