@@ -22,6 +22,8 @@ module sbm_read_return
   logic [NUM_PC-1:0][NUM_PORTS-1:0][RBUF_SLOT_W-1:0] ram_wr_slot;
   logic [NUM_PC-1:0][NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_wr_data;
   logic [NUM_PC-1:0][NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_rd_data;
+  logic [NUM_PC-1:0][NUM_PORTS-1:0]                  fill_valid;
+  logic [NUM_PC-1:0][NUM_PORTS-1:0][RBUF_SLOT_W-1:0] fill_slot;
 
   // PSEUDO-CHANNELS
   for (genvar c = 0; c < NUM_PC; c++) begin : g_pc
@@ -34,6 +36,8 @@ module sbm_read_return
         .mux_rddata      (mux_rddata[c]),
         .rr_tag_credit   (rr_tag_credit[c]),
         .rr_fwd_credit   (rr_fwd_credit[c]),
+        .rr_fill_valid   (fill_valid[c]),
+        .rr_fill_slot    (fill_slot[c]),
         .ram_wr_en       (ram_wr_en[c]),
         .ram_wr_slot     (ram_wr_slot[c]),
         .ram_wr_data     (ram_wr_data[c])
@@ -66,10 +70,11 @@ module sbm_read_return
           .rd_data(ram_rd_data[c][p])
       );
 
-      // The fill notification goes out with the RAM write, so a port reads the slot one cycle
-      // later at the earliest and never in the write cycle.
-      assign rr_fill_valid[p][c] = ram_wr_en[c][p];
-      assign rr_fill_slot[p][c]  = ram_wr_slot[c][p];
+      // The fill notification leads the RAM write by one cycle. A port picks the beat in the
+      // cycle after the notification and reads the RAM in the cycle after that, so the read
+      // still follows the write. A checker asserts it.
+      assign rr_fill_valid[p][c] = fill_valid[c][p];
+      assign rr_fill_slot[p][c]  = fill_slot[c][p];
     end
 
     assign rr_port_read_data[p] = ram_rd_data[read_pc_q][p];

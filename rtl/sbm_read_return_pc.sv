@@ -10,6 +10,8 @@ module sbm_read_return_pc
     input  logic      [NUM_PHASES-1:0][ DFI_DATA_W-1:0] mux_rddata,
     output logic      [           1:0]                  rr_tag_credit,
     output logic      [           1:0]                  rr_fwd_credit,
+    output logic      [ NUM_PORTS-1:0]                  rr_fill_valid,
+    output logic      [ NUM_PORTS-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
     output logic      [ NUM_PORTS-1:0]                  ram_wr_en,
     output logic      [ NUM_PORTS-1:0][RBUF_SLOT_W-1:0] ram_wr_slot,
     output logic      [ NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_wr_data
@@ -233,29 +235,42 @@ module sbm_read_return_pc
   end
 
   // ISSUE-CYCLE WRITE-OUT
-  // The oldest issue cycle leaves when its DRAM beats are assembled. Forwarded data is already
-  // in its FIFO, since it arrived with the issue.
+  // The oldest issue cycle leaves once its DRAM beats are assembled, stored or pushed in this
+  // cycle. Pushed beats that leave at once are still written to the FIFO and popped with it.
+  // Forwarded data is already in its FIFO, since it arrived with the issue.
   logic [COL_SLOTS-1:0] lane_dram;
   logic [COL_SLOTS-1:0] lane_fwd;
   logic [1:0] group_dram_count;
+  logic [BEAT_COUNT_W-1:0] beat_ready_count;
+  logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] dram_beat;
   logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] lane_data;
   logic [FWD_PTR_W-1:0] lane1_fwd_ptr;
-  logic [BEAT_PTR_W-1:0] lane1_beat_ptr;
 
   assign lane_dram[0] = tag_head[0].valid && !tag_head[0].fwd;
   assign lane_dram[1] = tag_head[1].valid && !tag_head[1].fwd;
   assign lane_fwd[0] = tag_head[0].valid && tag_head[0].fwd;
   assign lane_fwd[1] = tag_head[1].valid && tag_head[1].fwd;
   assign group_dram_count = 2'(lane_dram[0]) + 2'(lane_dram[1]);
+  assign beat_ready_count = beat_count_q + BEAT_COUNT_W'(beat_push_count);
 
-  assign tag_pop = (tag_count_q != '0) && (beat_count_q >= BEAT_COUNT_W'(group_dram_count));
+  assign tag_pop = (tag_count_q != '0) && (beat_ready_count >= BEAT_COUNT_W'(group_dram_count));
   assign beat_pop_count = tag_pop ? group_dram_count : 2'd0;
   assign fwd_pop_count = tag_pop ? 2'(lane_fwd[0]) + 2'(lane_fwd[1]) : 2'd0;
 
+  // First two DRAM beats in order
+  assign dram_beat[0] = (beat_count_q != '0) ? beat_mem_q[beat_rd_ptr_q] : beat_push_data[0];
+
+  always_comb begin
+    case (beat_count_q)
+      BEAT_COUNT_W'(0): dram_beat[1] = beat_push_data[1];
+      BEAT_COUNT_W'(1): dram_beat[1] = beat_push_data[0];
+      default: dram_beat[1] = beat_mem_q[beat_rd_ptr_q+BEAT_PTR_W'(1)];
+    endcase
+  end
+
   assign lane1_fwd_ptr = fwd_rd_ptr_q + FWD_PTR_W'(lane_fwd[0]);
-  assign lane1_beat_ptr = beat_rd_ptr_q + BEAT_PTR_W'(lane_dram[0]);
-  assign lane_data[0] = tag_head[0].fwd ? fwd_mem_q[fwd_rd_ptr_q] : beat_mem_q[beat_rd_ptr_q];
-  assign lane_data[1] = tag_head[1].fwd ? fwd_mem_q[lane1_fwd_ptr] : beat_mem_q[lane1_beat_ptr];
+  assign lane_data[0]  = tag_head[0].fwd ? fwd_mem_q[fwd_rd_ptr_q] : dram_beat[0];
+  assign lane_data[1]  = tag_head[1].fwd ? fwd_mem_q[lane1_fwd_ptr] : dram_beat[lane_dram[0]];
 
   logic [COL_SLOTS-1:0] fill_valid_q;
   logic [COL_SLOTS-1:0][PORT_W-1:0] fill_port_q;
@@ -299,6 +314,18 @@ module sbm_read_return_pc
 
   assign rr_tag_credit = tag_credit_q;
   assign rr_fwd_credit = fwd_credit_q;
+
+  // FILL NOTIFICATION
+  // Ports hear of a fill in the write-out cycle, one cycle before the return-buffer write.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_notify
+    logic lane0_fill;
+    logic lane1_fill;
+
+    assign lane0_fill = tag_pop && tag_head[0].valid && (tag_head[0].port == PORT_W'(p));
+    assign lane1_fill = tag_pop && tag_head[1].valid && (tag_head[1].port == PORT_W'(p));
+    assign rr_fill_valid[p] = lane0_fill || lane1_fill;
+    assign rr_fill_slot[p] = lane0_fill ? tag_head[0].slot : (lane1_fill ? tag_head[1].slot : '0);
+  end
 
   // RETURN BUFFER WRITE
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_part_wr

@@ -94,6 +94,7 @@ module tb_read_return;
   group_t                         expected_groups         [   NUM_PC] [     $];
   logic          [AXI_DATA_W-1:0] slot_data               [NUM_PORTS] [NUM_PC] [RBUF_SLOTS];
   beat_ref_t                      readable                [NUM_PORTS] [     $];
+  beat_ref_t                      notified                [NUM_PORTS] [     $];
   pending_read_t                  pending_read            [NUM_PORTS];
   logic                           ring_valid              [   NUM_PC] [  RING];
   logic          [DFI_DATA_W-1:0] ring_data               [   NUM_PC] [  RING];
@@ -126,6 +127,7 @@ module tb_read_return;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       readable[p].delete();
+      notified[p].delete();
       pending_read[p] = '0;
       for (int c = 0; c < NUM_PC; c++) begin
         free_slots[p][c].delete();
@@ -243,7 +245,9 @@ module tb_read_return;
   endfunction
 
   // PORT READERS
-  // Each port reads one filled beat per cycle at most, from either pseudo-channel.
+  // Each port reads one filled beat per cycle at most, from either pseudo-channel. Like the AXI
+  // port, which picks a beat in the cycle after its fill notification and reads the RAM in the
+  // cycle after that, a reader reads no earlier than two cycles after the notification.
   function automatic void drive_port_reads();
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (readable[p].size() != 0 && chance(read_pct)) begin
@@ -347,14 +351,16 @@ module tb_read_return;
       if (tag_credits[c] != RR_TAG_DEPTH || fwd_credits[c] != RR_FWD_DEPTH) empty = 1'b0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (readable[p].size() != 0 || pending_read[p].valid) empty = 1'b0;
+      if (readable[p].size() != 0 || notified[p].size() != 0 || pending_read[p].valid) begin
+        empty = 1'b0;
+      end
     end
     return empty;
   endfunction
 
   // ONE CYCLE
   // Outputs of the cycle are sampled and the inputs of the same cycle are driven at the falling
-  // edge. Every output is a register or RAM output, so none depends on these inputs.
+  // edge. No output depends combinationally on these inputs.
   function automatic void step(input bit allow_issue);
     beat_ref_t filled[NUM_PORTS][$];
     drive_idle();
@@ -363,7 +369,8 @@ module tb_read_return;
     check_fills(filled);
     drive_port_reads();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int k = 0; k < filled[p].size(); k++) readable[p].push_back(filled[p][k]);
+      for (int k = 0; k < notified[p].size(); k++) readable[p].push_back(notified[p][k]);
+      notified[p] = filled[p];
     end
     issue_reads(allow_issue);
     drive_dfi();
