@@ -67,7 +67,11 @@ Interfaces between units
   relative timing is kept.
 - Each pseudo-channel keeps credits for the read return: one per read in flight and one per
   forwarded block waiting for its turn.
-- The DFI mux registers every command and write-data phase once.
+- The DFI mux registers every command and write-data phase once. Read data passes through it and
+  is registered once, on arrival in the read return.
+- The read return tells a port of a fill one cycle before it writes the return buffer. The port
+  picks the beat in the next cycle and reads the buffer in the cycle after, so the read always
+  follows the write. A checker asserts that order, because a shorter port pipeline would break it.
 
 Reorder queues
 --------------
@@ -116,6 +120,23 @@ Each pseudo-channel's return buffer has four port partitions of 64 slots. A slot
 the beat is split, so a read that has been admitted can always complete. The assembler writes the
 reads of one issue cycle together, and forwarded data joins the stream in issue order through a
 16-block forward buffer.
+
+The return path is kept short because the streaming target depends on the loaded read latency. DFI
+read data is registered once as it arrives. In the next cycle the phases are packed into beats,
+and the oldest issue cycle leaves as soon as its beats are complete, taking them from the beat
+FIFO or straight from the packing logic. The fill notification goes to the port in that cycle and
+the return buffer is written in the next.
+
+=====  ==========================================================
+Cycle  Step
+=====  ==========================================================
+t      Last phase of the read on ``dfi_rddata``
+t+1    Beats packed from the capture register, issue cycle leaves, port notified
+t+2    Return buffer written, port picks the beat
+t+3    Port reads the return buffer
+t+4    Read data written to the port's R FIFO
+t+5    R valid
+=====  ==========================================================
 
 RAMs
 ----
