@@ -21,13 +21,32 @@ include $(wildcard dv/tb/tb.mk)
 all: lint test elab
 
 # LINT
+# The six runs are independent, so they share the cores of JOBS, and -k lets every one report.
+LINT_RUNS := lint-verilator lint-verilator-macros lint-verilator-checkers lint-slang \
+  lint-slang-macros lint-slang-checkers
+
+.PHONY: $(LINT_RUNS)
+
 lint:
+	$(MAKE) --no-print-directory -k -O -j $(JOBS) $(LINT_RUNS)
+
+lint-verilator:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module $(TOP)
+
+lint-verilator-macros:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) +define+SBM_SYNTH_MACROS -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
+
+lint-verilator-checkers:
 	$(VERILATOR) --lint-only -Wall --assert $(WAIVERS) -f $(RTL_F) -f $(CHK_F) --top-module $(TOP)
-	$(SLANG) --quiet -f $(RTL_F) --top $(TOP)
-	$(SLANG) --quiet -DSBM_SYNTH_MACROS -f $(RTL_F) -f $(MACRO_F) --top $(TOP)
-	$(SLANG) --quiet -f $(RTL_F) -f $(CHK_F) --top $(TOP)
+
+lint-slang:
+	$(SLANG) --quiet -j 1 -f $(RTL_F) --top $(TOP)
+
+lint-slang-macros:
+	$(SLANG) --quiet -j 1 -DSBM_SYNTH_MACROS -f $(RTL_F) -f $(MACRO_F) --top $(TOP)
+
+lint-slang-checkers:
+	$(SLANG) --quiet -j 1 -f $(RTL_F) -f $(CHK_F) --top $(TOP)
 
 # TESTS
 test:
