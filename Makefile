@@ -10,6 +10,9 @@ SLANG ?= slang
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
+# One compiler cache for the tests and the planted faults
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+
 # Testbench-only Verilator waivers, each with its reason
 TB_VFLAGS :=
 

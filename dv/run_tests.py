@@ -36,6 +36,23 @@ UNIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 CLANG = next(filter(None, map(shutil.which, ["clang++", "clang++-19", "clang++-14"])), None)
 UNIT_CXX = f"CXX={CLANG} LINK={CLANG} CFG_CXXFLAGS_COROUTINES=-std=c++20" if CLANG else ""
 
+# A compiler cache where one is installed. A unit testbench built again from the same sources and
+# flags, as the planted faults do for their reference run, is then found there, and so is the
+# Verilator runtime of every build. The cache keys on the preprocessed source and the flags, so a
+# changed module is always compiled again. The grouping of the C++ files is fixed, because
+# Verilator would follow the job count otherwise.
+UNIT_GROUPS = "2"
+CCACHE = shutil.which("ccache")
+UNIT_CACHE = "OBJCACHE=ccache" if CCACHE else ""
+
+# Verilator writes its headers just before it compiles them, and the cache would pass over every
+# precompiled header as too new. Clang must also leave the time out of the precompiled header,
+# or it refuses one that the cache put back.
+CCACHE_SETTINGS = {
+    "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+}
+UNIT_CFLAGS = ["-CFLAGS", "-Xclang -fno-pch-timestamp"] if CCACHE and CLANG else []
+
 # The coverage dump binds to sbm_top, so only the top build gets it.
 COVERAGE_FLAGS = ["--coverage-line", str(ROOT / "dv/coverage/coverage.vlt")]
 COVERAGE_TOP = [ROOT / "dv/coverage/sbm_coverage_dump.sv", ROOT / "dv/coverage/coverage_dump.cpp"]
@@ -118,8 +135,11 @@ def unit_tests(extra_flags):
                 "--assert",
                 "-j",
                 VERILATOR_JOBS,
+                "--output-groups",
+                UNIT_GROUPS,
                 "-MAKEFLAGS",
-                f"{UNIT_OPT} {UNIT_CXX}".strip(),
+                f"{UNIT_OPT} {UNIT_CXX} {UNIT_CACHE}".strip(),
+                *UNIT_CFLAGS,
                 *extra_flags,
                 "-f",
                 str(files.relative_to(ROOT)),
@@ -170,6 +190,24 @@ def top_tests(extra_flags, jobs=2):
         ]
         tests.append(Test(name, seed, key, run, TOP_RUN_TIMEOUT_S))
     return tests, builds
+
+
+def use_cache(folder):
+    """Keep the compiler cache in folder, unless the caller has chosen one."""
+    os.environ.setdefault("CCACHE_DIR", str(folder))
+    os.environ.setdefault("CCACHE_BASEDIR", str(folder.parent))
+    for name, value in CCACHE_SETTINGS.items():
+        os.environ.setdefault(name, value)
+
+
+def cache_counts():
+    """(hits, misses) of the compiler cache so far, or None without one."""
+    if not CCACHE:
+        return None
+    done = subprocess.run([CCACHE, "--print-stats"], capture_output=True, text=True)
+    stats = dict(line.split("\t", 1) for line in done.stdout.splitlines() if "\t" in line)
+    hits = sum(int(stats.get(name, 0)) for name in ("direct_cache_hit", "preprocessed_cache_hit"))
+    return hits, int(stats.get("cache_miss", 0))
 
 
 def build_log(key):
@@ -226,6 +264,8 @@ def main():
         BUILD = (ROOT / args.coverage).resolve()
     LOGS = BUILD / "logs"
     TIMES = LOGS / "times.json"
+    use_cache(BUILD / "ccache")
+    cache_start = cache_counts()
     if args.coverage:
         data = BUILD / "data"
         data.mkdir(parents=True, exist_ok=True)
@@ -289,6 +329,9 @@ def main():
                 build_failure[key] = "build failed"
                 print_tail(build_log(key))
             sys.stdout.flush()
+    if cache_start:
+        hits, misses = (now - then for now, then in zip(cache_counts(), cache_start))
+        print(f"compiler cache: {hits} hits, {misses} misses")
 
     # RUNS
     def run(test):

@@ -231,6 +231,9 @@ def main():
                                        capture_output=True, text=True, check=True).stdout.strip()
     else:
         shutil.rmtree(build / "baseline" / "tree", ignore_errors=True)
+    runner = load_runner(ROOT, args.jobs)
+    runner.use_cache(build / "ccache")
+    cache_start = runner.cache_counts()
 
     # BASELINES
     references = {}
@@ -262,6 +265,9 @@ def main():
         print(f"mutants: {row['id']} {row['status']} ({row['file']}: {row['old']})")
     if args.record:
         write_table(rows)
+    if cache_start:
+        hits, misses = (now - then for now, then in zip(runner.cache_counts(), cache_start))
+        print(f"mutants: compiler cache {hits} hits, {misses} misses")
     killed = sum(row["status"] == "killed" for row in selected)
     print(f"mutants: {len(selected)} run, {killed} killed, {len(selected) - killed - len(failed)} "
           f"waived, {len(failed)} failed")
