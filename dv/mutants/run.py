@@ -100,11 +100,13 @@ def load_runner(tree, jobs):
     return runner
 
 
+# Unit testbenches take the coverage counters of make test, which change no outcome, so that the
+# reference build is found in the compiler cache that make test filled.
 def run_test(tree, test_name, jobs, reference=None):
     """Outcome per seed: {seed: 'pass' | 'fail' | 'timeout'}, or a string for a failed build.
     Against a reference, only the seeds that passed there run, up to the first that fails."""
     runner = load_runner(tree, jobs)
-    unit, unit_builds = runner.unit_tests([])
+    unit, unit_builds = runner.unit_tests(runner.COVERAGE_FLAGS)
     top, top_builds = runner.top_tests([], jobs)
     builds = {**unit_builds, **top_builds}
     tests = [test for test in unit + top if test.name == test_name]
