@@ -28,6 +28,11 @@ module sbm_init_power
   // hold are still in the pipeline. Read data of the last read (RL + 2 CK) is waited for on top.
   localparam logic [INIT_WAIT_W-1:0] SETTLE_CYCLES = 16'd4;
 
+  // A port granted in the cycle that raises the arbiter hold shows in the queue counts two cycles
+  // later. The drain skips its first cycle to avoid holding the pseudo-channels on a request that
+  // is still on its way in, which would then never issue.
+  localparam logic [INIT_WAIT_W-1:0] DRAIN_SKIP_CYCLES = 16'd1;
+
   typedef enum logic [3:0] {
     ST_RESET,
     ST_PHY_INIT,
@@ -254,6 +259,7 @@ module sbm_init_power
         if (cfg.sr_request) begin
           state_d = ST_SR_DRAIN;
           arb_hold_d = 1'b1;
+          wait_d = DRAIN_SKIP_CYCLES;
         end else if (!any_port_active && all_empty && !any_refresh_due) begin
           idle_d = idle_next[INIT_WAIT_W] ? idle_q : idle_next[INIT_WAIT_W-1:0];
           if (cfg.pd_enable && (idle_next >= {1'b0, cfg.pd_idle_cycles})) begin
@@ -300,7 +306,7 @@ module sbm_init_power
 
       // SELF-REFRESH
       ST_SR_DRAIN: begin
-        if (all_empty) begin
+        if ((wait_q == '0) && all_empty) begin
           state_d = ST_SR_CLOSE;
           wait_d = close_wait;
           pc_ctrl_d = pc_ctrl(1'b1, 1'b1, 1'b1);

@@ -18,11 +18,14 @@ module sbm_init_power_chk
 );
 
   logic all_closed_empty;
+  logic all_empty;
 
   always_comb begin
     all_closed_empty = 1'b1;
+    all_empty = 1'b1;
     for (int c = 0; c < NUM_PC; c++) begin
       all_closed_empty &= pc_pwr_status[c].closed && pc_pwr_status[c].empty;
+      all_empty &= pc_pwr_status[c].empty;
     end
   end
 
@@ -58,6 +61,38 @@ module sbm_init_power_chk
   a_one_power_state :
   assert property (@(posedge clk) disable iff (!rst_n) !(pwr_pd_active && pwr_sr_active))
   else $error("init_power: power-down and self-refresh at once");
+
+  // SELF-REFRESH ENTRY
+  // The pseudo-channels issue nothing while held, so a request that reaches a queue after the
+  // close has begun is never served and SRE never comes.
+  a_sr_close_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pwr_arb_hold && pwr_pc_ctrl.close_all) |-> all_empty)
+  else $error("init_power: work queued while closing for self-refresh");
+
+  // The close waits at most for read data, a write recovery and a precharge, or for a refresh in
+  // progress, which is a few hundred cycles at most with the widest timing registers.
+  localparam int unsigned CLOSE_COUNT_W = 11;
+  localparam logic [CLOSE_COUNT_W-1:0] SR_CLOSE_LIMIT = 11'd1024;
+
+  logic sr_closing;
+  logic [CLOSE_COUNT_W-1:0] close_cycles_q;
+
+  assign sr_closing = pwr_arb_hold && pwr_pc_ctrl.close_all && !pwr_bus_own;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_cycles_q <= '0;
+    end else if (!sr_closing) begin
+      close_cycles_q <= '0;
+    end else if (close_cycles_q < SR_CLOSE_LIMIT) begin
+      close_cycles_q <= close_cycles_q + 1'b1;
+    end
+  end
+
+  a_sr_close_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) close_cycles_q < SR_CLOSE_LIMIT)
+  else $error("init_power: no SRE %0d cycles after the close began", SR_CLOSE_LIMIT);
 
   // INIT
   a_init_start_out_of_reset :

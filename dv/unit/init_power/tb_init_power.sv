@@ -122,15 +122,18 @@ module tb_init_power;
   end
 
   // PSEUDO-CHANNEL STUBS
-  // Each holds a count of queued requests and a page-open flag. Work drains while not held, ports
-  // add work unless the arbiters are held, and a held and closing channel closes its pages a few
-  // cycles later.
+  // Each holds a count of queued requests and a page-open flag. Work drains while not held, and a
+  // held and closing channel closes its pages a few cycles later. A port with work is granted in
+  // every cycle the arbiters are not held, and like the insert lane of the design its request is
+  // counted two cycles after the grant.
   int queued[NUM_PC];
   bit pages_open[NUM_PC];
   int close_delay[NUM_PC];
   bit refresh_due[NUM_PC];
   int refresh_left[NUM_PC];  // cycles of a refresh still in progress, queues stay empty
   bit port_work = 1'b0;
+  bit granted[NUM_PC];
+  int held_inserts = 0;  // requests counted while the arbiters were held
 
   always_comb begin
     for (int c = 0; c < NUM_PC; c++) begin
@@ -142,8 +145,11 @@ module tb_init_power;
 
   always @(posedge clk) begin
     for (int c = 0; c < NUM_PC; c++) begin
-      if (port_work && !pwr_arb_hold && rst_n) queued[c] <= queued[c] + 1;
-      else if (queued[c] > 0 && !pwr_pc_ctrl.hold) begin
+      granted[c] <= port_work && !pwr_arb_hold && rst_n;
+      if (granted[c]) begin
+        queued[c] <= queued[c] + 1;
+        if (pwr_arb_hold) held_inserts++;
+      end else if (queued[c] > 0 && !pwr_pc_ctrl.hold) begin
         queued[c] <= queued[c] - 1;
         pages_open[c] <= 1'b1;
       end
@@ -797,6 +803,64 @@ module tb_init_power;
     idle(40);
   endtask
 
+  // A request granted in the cycle that raises the arbiter hold reaches an empty queue after the
+  // hold. It is tried in normal operation and on a request set again inside tXS after SRX, where
+  // the arbiters are released for a single cycle.
+  task automatic test_sr_late_grant(input bit after_exit);
+    int waited;
+
+    waited = 0;
+    while ((queued[0] != 0 || queued[1] != 0 || pwr_arb_hold) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(queued[0] == 0 && queued[1] == 0 && !pwr_arb_hold, "queues busy before the late grant");
+    held_inserts = 0;
+
+    if (after_exit) begin
+      cfg.sr_request = 1'b1;
+      wait_for("SRE before the late grant", 300, WATCH_SR_ACTIVE);
+      port_work = 1'b1;
+      srx_count = 0;
+      cfg.sr_request = 1'b0;
+      waited = 0;
+      while (srx_count == 0 && waited < 40) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(srx_count == 1, "no SRX before the late grant");
+      idle($urandom_range(1, int'(cfg.timing.xs) / 8));
+      check(pwr_arb_hold, "arbiters released before tXS");
+      sre_count = 0;
+      cfg.sr_request = 1'b1;
+      waited = 0;
+      while (held_inserts == 0 && waited < 400) begin
+        @(negedge clk);
+        waited++;
+      end
+      port_work = 1'b0;
+    end else begin
+      sre_count = 0;
+      port_work = 1'b1;
+      cfg.sr_request = 1'b1;
+      idle(3);
+      port_work = 1'b0;
+    end
+    check(held_inserts == NUM_PC, $sformatf("%0d requests counted after the hold, expected %0d",
+                                            held_inserts, NUM_PC));
+
+    waited = 0;
+    while (sre_count == 0 && waited < 300) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(sre_count == 1, "no SRE after a request granted in the cycle of the hold");
+    check(queued[0] == 0 && queued[1] == 0, "SRE with work queued");
+    cfg.sr_request = 1'b0;
+    wait_for("release after SRX", 400, WATCH_RELEASE);
+    idle(10);
+  endtask
+
   // TESTS
   localparam int EXIT_CKE[8] = '{1, 3, 4, 5, 8, 9, 12, 60};
 
@@ -830,6 +894,8 @@ module tb_init_power;
     // self-refresh, and a request cleared during the drain
     test_self_refresh(1'b0);
     test_self_refresh(1'b1);
+    test_sr_late_grant(1'b0);
+    test_sr_late_grant(1'b1);
 
     // exits at exactly tCKE, rounded up to a cycle
     foreach (EXIT_CKE[i]) begin
