@@ -166,11 +166,13 @@ package sbm_pkg;
     row_t row;
     col_t col;
     logic [BYPASS_W-1:0] bypass;
+    logic [QIDX_W-1:0] ptr;  // payload pointer, fixed for the entry's life
   } q_view_t;
 
+  // Entry to mark issued, named by payload pointer because positions move between pick and issue
   typedef struct packed {
     logic valid;
-    logic [QIDX_W-1:0] idx;
+    logic [QIDX_W-1:0] ptr;
   } q_pick_t;
 
   // Payload of a picked entry, one cycle after the pick
@@ -214,13 +216,17 @@ package sbm_pkg;
 
   localparam int unsigned HIT_UPDATES = 3;  // one row command and two column slots
 
-  // DRAM column picked by the scheduler in a column slot, for the page policy
+  // Registered column pick of one slot: the command of the issue stage
   typedef struct packed {
-    logic valid;
-    logic write;  // picked from the write queue
-    logic [QIDX_W-1:0] idx;  // position in this cycle's view
+    logic valid;  // a DRAM column or a forwarded read
+    logic write;  // from the write queue
+    logic fwd;  // forwarded read, no DRAM command
+    logic [QIDX_W-1:0] ptr;  // payload pointer of the entry
+    logic [PORT_W-1:0] port;
     bank_t bank;
-  } col_pick_t;
+    col_t col;
+    logic ap;
+  } col_issue_t;
 
   // Write-buffer read for a column slot: write data to the DFI or a forwarded read
   typedef struct packed {
@@ -273,6 +279,7 @@ package sbm_pkg;
     logic valid;
     logic all_bank;
     bank_t bank;
+    bank_mask_t bank_mask;  // one-hot copy of bank
   } ref_req_t;
 
   // EVENTS FOR THE COUNTERS
