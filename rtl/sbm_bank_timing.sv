@@ -9,9 +9,12 @@ module sbm_bank_timing
     /* verilator lint_off UNUSEDSIGNAL */  // only the timing set is read
     input  cfg_t                        cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  row_cmd_t                    sched_row_cmd,      // picked this cycle
-    input  col_cmd_t    [COL_SLOTS-1:0] sched_col_cmd,      // picked this cycle, DRAM columns only
-    output bank_ready_t [NUM_BANKS-1:0] timing_bank_ready,  // for the next cycle
+    input  row_cmd_t                    sched_row_issue,          // issued this cycle
+    /* verilator lint_off UNUSEDSIGNAL */  // pointer, port and column are not needed here
+    input  col_issue_t  [COL_SLOTS-1:0] sched_col_issue,          // issued this cycle
+    /* verilator lint_on UNUSEDSIGNAL */
+    output bank_ready_t [NUM_BANKS-1:0] timing_bank_ready,        // for the cycle after next
+    output logic                        timing_faw_ok_after_act,
     output logic                        timing_prea_ok,
     output logic                        timing_refab_ok,
     output logic                        timing_all_closed
@@ -19,36 +22,33 @@ module sbm_bank_timing
 
   // Every timer holds the distance in CK from the start of the previous cycle to the earliest
   // legal CK of the command it guards, or zero once that point has passed. A command at phase p
-  // loads p + T, the timer drops by four per cycle, and a command at phase o of the current cycle
-  // is legal when the timer is at most o + 4.
+  // loads p + T and the timer drops by four per cycle. Readiness is registered for the cycle after
+  // next, so a command at phase o of that cycle is legal when the next timer value is at most
+  // o + 8. The commands of the cycle in between are not seen here and the scheduler corrects for
+  // them.
   localparam int unsigned WAIT_W = TLONG_W + 1;
   localparam int unsigned ROW_PHASE = 2 * PC_ID;
   localparam int unsigned NUM_FAW = 4;
+  localparam int unsigned LOOKAHEAD_CK = 2 * NUM_PHASES;
 
   typedef logic [WAIT_W-1:0] wait_t;
 
-  // A next timer value with its compares against the four phases of the next cycle. Each
-  // candidate carries its own compares, so a late pick only selects among finished bits.
+  // A next timer value with its compares against the four phases of the cycle after next. Each
+  // candidate carries its own compares, so a command only selects among finished bits.
   typedef struct packed {
     wait_t value;
     logic [NUM_PHASES-1:0] met;
   } timer_t;
 
-  typedef enum logic [1:0] {
-    BANK_IDLE    = 2'd0,
-    BANK_OPEN    = 2'd1,
-    BANK_REFRESH = 2'd2
-  } bank_state_e;
-
   function automatic timer_t timer(input wait_t value);
     timer.value = value;
     for (int o = 0; o < NUM_PHASES; o++) begin
-      timer.met[o] = value <= wait_t'(o + 4);
+      timer.met[o] = value <= wait_t'(o + LOOKAHEAD_CK);
     end
   endfunction
 
   function automatic timer_t count_down(input wait_t value);
-    return timer((value > wait_t'(4)) ? value - wait_t'(4) : '0);
+    return timer((value > wait_t'(NUM_PHASES)) ? value - wait_t'(NUM_PHASES) : '0);
   endfunction
 
   function automatic wait_t wait_max(input wait_t a, input wait_t b);
@@ -56,7 +56,8 @@ module sbm_bank_timing
   endfunction
 
   // LOAD VALUES
-  // The timing registers are static while the DRAM is in use, so these sums are off the pick path.
+  // The timing registers are static while the DRAM is in use, so these sums are off the command
+  // paths.
   wait_t act_rcd_load;
   wait_t act_rc_load;
   wait_t act_ras_load;
@@ -106,26 +107,28 @@ module sbm_bank_timing
   logic row_refab;
   logic row_activate;  // ACT or REFPB, both count for tRRD and tFAW
 
-  assign row_act      = sched_row_cmd.cmd == ROW_ACT;
-  assign row_pre      = sched_row_cmd.cmd == ROW_PRE;
-  assign row_prea     = sched_row_cmd.cmd == ROW_PREA;
-  assign row_refpb    = sched_row_cmd.cmd == ROW_REFPB;
-  assign row_refab    = sched_row_cmd.cmd == ROW_REFAB;
+  assign row_act      = sched_row_issue.cmd == ROW_ACT;
+  assign row_pre      = sched_row_issue.cmd == ROW_PRE;
+  assign row_prea     = sched_row_issue.cmd == ROW_PREA;
+  assign row_refpb    = sched_row_issue.cmd == ROW_REFPB;
+  assign row_refab    = sched_row_issue.cmd == ROW_REFAB;
   assign row_activate = row_act || row_refpb;
 
+  // A forwarded read takes a slot but sends no DRAM command.
   logic [COL_SLOTS-1:0] col_rd;
   logic [COL_SLOTS-1:0] col_wr;
   logic [COL_SLOTS-1:0] col_any;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_col_decode
-    assign col_rd[s]  = sched_col_cmd[s].cmd == COL_RD;
-    assign col_wr[s]  = sched_col_cmd[s].cmd == COL_WR;
-    assign col_any[s] = col_rd[s] || col_wr[s];
+    assign col_any[s] = sched_col_issue[s].valid && !sched_col_issue[s].fwd;
+    assign col_rd[s]  = col_any[s] && !sched_col_issue[s].write;
+    assign col_wr[s]  = col_any[s] && sched_col_issue[s].write;
   end
 
   // PER-BANK STATE
-  bank_state_e [NUM_BANKS-1:0] state_q;
-  bank_state_e [NUM_BANKS-1:0] state_d;
+  // A refreshing bank is closed, and its tRFC runs in the precharge timer.
+  logic [NUM_BANKS-1:0] open_q;
+  logic [NUM_BANKS-1:0] open_d;
   row_t [NUM_BANKS-1:0] row_q;
   row_t [NUM_BANKS-1:0] row_d;
   wait_t [NUM_BANKS-1:0] rcd_q;  // ACT to column
@@ -151,7 +154,7 @@ module sbm_bank_timing
 
   // AUTO-PRECHARGE
   // The bank precharges at P = max(ACT + tRAS, column point) and is idle at P + tRP, so P does
-  // not depend on earlier columns. Both sums are formed before the pick arrives.
+  // not depend on earlier columns. Both sums are formed before the command decode.
   timer_t [NUM_BANKS-1:0][COL_SLOTS-1:0] rd_ap_rp;
   timer_t [NUM_BANKS-1:0][COL_SLOTS-1:0] wr_ap_rp;
 
@@ -176,7 +179,7 @@ module sbm_bank_timing
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      state_d[b]   = state_q[b];
+      open_d[b]    = open_q[b];
       row_d[b]     = row_q[b];
       rcd_d[b]     = count_down(rcd_q[b]);
       rc_d[b]      = rc_left[b];
@@ -184,45 +187,38 @@ module sbm_bank_timing
       col_pre_d[b] = col_pre_left[b];
       rp_d[b]      = rp_left[b];
 
-      // refresh end
-      if (state_q[b] == BANK_REFRESH && rp_left[b].met[0]) begin
-        state_d[b] = BANK_IDLE;
-      end
-
       // row command
-      if (sched_row_cmd.bank == bank_t'(b)) begin
+      if (sched_row_issue.bank == bank_t'(b)) begin
         if (row_act) begin
-          state_d[b] = BANK_OPEN;
-          row_d[b]   = sched_row_cmd.row;
-          rcd_d[b]   = timer(act_rcd_load);
-          rc_d[b]    = timer(act_rc_load);
-          ras_d[b]   = timer(act_ras_load);
+          open_d[b] = 1'b1;
+          row_d[b]  = sched_row_issue.row;
+          rcd_d[b]  = timer(act_rcd_load);
+          rc_d[b]   = timer(act_rc_load);
+          ras_d[b]  = timer(act_ras_load);
         end
         if (row_pre) begin
-          state_d[b] = BANK_IDLE;
-          rp_d[b]    = timer(pre_rp_load);
+          open_d[b] = 1'b0;
+          rp_d[b]   = timer(pre_rp_load);
         end
         if (row_refpb) begin
-          state_d[b] = BANK_REFRESH;
-          rp_d[b]    = timer(refpb_load);
+          rp_d[b] = timer(refpb_load);
         end
       end
-      if (row_prea && state_q[b] == BANK_OPEN) begin
-        state_d[b] = BANK_IDLE;
-        rp_d[b]    = timer(pre_rp_load);
+      if (row_prea && open_q[b]) begin
+        open_d[b] = 1'b0;
+        rp_d[b]   = timer(pre_rp_load);
       end
       if (row_refab) begin
-        state_d[b] = BANK_REFRESH;
-        rp_d[b]    = timer(refab_load);
+        rp_d[b] = timer(refab_load);
       end
 
       // column commands
       for (int s = 0; s < COL_SLOTS; s++) begin
-        if (col_any[s] && sched_col_cmd[s].bank == bank_t'(b)) begin
+        if (col_any[s] && sched_col_issue[s].bank == bank_t'(b)) begin
           col_pre_d[b] = col_rd[s] ? col_pre_after_rd[b][s] : col_pre_after_wr[b][s];
-          if (sched_col_cmd[s].ap) begin
-            state_d[b] = BANK_IDLE;
-            rp_d[b]    = col_rd[s] ? rd_ap_rp[b][s] : wr_ap_rp[b][s];
+          if (sched_col_issue[s].ap) begin
+            open_d[b] = 1'b0;
+            rp_d[b]   = col_rd[s] ? rd_ap_rp[b][s] : wr_ap_rp[b][s];
           end
         end
       end
@@ -231,9 +227,7 @@ module sbm_bank_timing
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        state_q[b] <= BANK_IDLE;
-      end
+      open_q    <= '0;
       row_q     <= '0;
       rcd_q     <= '0;
       rc_q      <= '0;
@@ -241,8 +235,8 @@ module sbm_bank_timing
       col_pre_q <= '0;
       rp_q      <= '0;
     end else begin
-      state_q <= state_d;
-      row_q   <= row_d;
+      open_q <= open_d;
+      row_q  <= row_d;
       for (int b = 0; b < NUM_BANKS; b++) begin
         rcd_q[b]     <= rcd_d[b].value;
         rc_q[b]      <= rc_d[b].value;
@@ -277,7 +271,7 @@ module sbm_bank_timing
   always_comb begin
     for (int g = 0; g < NUM_BG; g++) begin
       logic row_same;
-      row_same   = sched_row_cmd.bank[BANK_W-1:BA_W] == BG_W'(g);
+      row_same   = sched_row_issue.bank[BANK_W-1:BA_W] == BG_W'(g);
       rrd_s_d[g] = count_down(rrd_s_q[g]);
       rrd_l_d[g] = count_down(rrd_l_q[g]);
       ccd_s_d[g] = count_down(ccd_s_q[g]);
@@ -288,7 +282,7 @@ module sbm_bank_timing
       if (row_activate && !row_same) rrd_s_d[g] = timer(act_rrd_s_load);
       for (int s = 0; s < COL_SLOTS; s++) begin
         logic col_same;
-        col_same = sched_col_cmd[s].bank[BANK_W-1:BA_W] == BG_W'(g);
+        col_same = sched_col_issue[s].bank[BANK_W-1:BA_W] == BG_W'(g);
         if (col_any[s] && col_same) ccd_l_d[g] = timer(col_ccd_l_load[s]);
         if (col_any[s] && !col_same) ccd_s_d[g] = timer(col_ccd_s_load[s]);
         if (col_wr[s] && col_same) wtr_l_d[g] = timer(wr_wtr_l_load[s]);
@@ -338,28 +332,26 @@ module sbm_bank_timing
     end
   end
 
-  // READINESS FOR THE NEXT CYCLE
+  // READINESS FOR THE CYCLE AFTER NEXT
   bank_ready_t [NUM_BANKS-1:0] bank_ready_d;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       int unsigned group;
-      logic open;
       group = b / BANKS_PER_BG;
-      open = state_d[b] == BANK_OPEN;
 
-      bank_ready_d[b].open = open;
+      bank_ready_d[b].open = open_d[b];
       bank_ready_d[b].row = row_d[b];
-      bank_ready_d[b].act_ok = !open && rp_d[b].met[ROW_PHASE] && rc_d[b].met[ROW_PHASE] &&
+      bank_ready_d[b].act_ok = !open_d[b] && rp_d[b].met[ROW_PHASE] && rc_d[b].met[ROW_PHASE] &&
           faw_d[NUM_FAW-1].met[ROW_PHASE] && rrd_s_d[group].met[ROW_PHASE] &&
           rrd_l_d[group].met[ROW_PHASE];
       bank_ready_d[b].ref_ok = bank_ready_d[b].act_ok;
-      bank_ready_d[b].pre_ok = open && ras_d[b].met[ROW_PHASE] && col_pre_d[b].met[ROW_PHASE];
+      bank_ready_d[b].pre_ok = open_d[b] && ras_d[b].met[ROW_PHASE] && col_pre_d[b].met[ROW_PHASE];
       for (int s = 0; s < COL_SLOTS; s++) begin
         logic [PHASE_W-1:0] phase;
         logic col_ok;
         phase = PHASE_W'(2 * s + PC_ID);
-        col_ok = open && rcd_d[b].met[phase] && ccd_s_d[group].met[phase] &&
+        col_ok = open_d[b] && rcd_d[b].met[phase] && ccd_s_d[group].met[phase] &&
             ccd_l_d[group].met[phase];
         bank_ready_d[b].rd_ok[s] = col_ok && wtr_s_d[group].met[phase] && wtr_l_d[group].met[phase];
         bank_ready_d[b].wr_ok[s] = col_ok && rtw_d.met[phase];
@@ -368,38 +360,45 @@ module sbm_bank_timing
   end
 
   // CHANNEL-WIDE FLAGS
-  // These are formed from the state without this cycle's picks and are held low for a cycle
-  // after any pick, so the picks stay off their paths. A pick can only ever clear them.
-  logic picked;
+  // PREA waits for banks still precharging, so that it only ever closes open banks.
   logic [NUM_BANKS-1:0] bank_prea_ok;
   logic [NUM_BANKS-1:0] bank_refab_ok;
-  logic [NUM_BANKS-1:0] bank_closed;
-
-  assign picked = sched_row_cmd.cmd != ROW_NOP || col_any != '0;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      logic open;
-      open = state_q[b] == BANK_OPEN;
-      // PREA waits for banks still precharging, so that it only ever closes open banks.
-      bank_prea_ok[b] = open ? ras_left[b].met[ROW_PHASE] && col_pre_left[b].met[ROW_PHASE] :
-          rp_left[b].met[ROW_PHASE];
-      bank_refab_ok[b] = !open && rp_left[b].met[ROW_PHASE] && rc_left[b].met[ROW_PHASE];
-      bank_closed[b] = !open && rp_left[b].met[0];
+      bank_prea_ok[b] = open_d[b] ? ras_d[b].met[ROW_PHASE] && col_pre_d[b].met[ROW_PHASE] :
+          rp_d[b].met[ROW_PHASE];
+      bank_refab_ok[b] = !open_d[b] && rp_d[b].met[ROW_PHASE] && rc_d[b].met[ROW_PHASE];
+    end
+  end
+
+  // The closed flag is formed from the state before this cycle's commands and is held low for a
+  // cycle after any command.
+  logic issued;
+  logic [NUM_BANKS-1:0] bank_closed;
+
+  assign issued = sched_row_issue.cmd != ROW_NOP || col_any != '0;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_closed[b] = !open_q[b] && rp_left[b].value <= wait_t'(NUM_PHASES);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timing_bank_ready <= '0;
-      timing_prea_ok    <= 1'b0;
-      timing_refab_ok   <= 1'b0;
-      timing_all_closed <= 1'b0;
+      timing_bank_ready       <= '0;
+      timing_faw_ok_after_act <= 1'b0;
+      timing_prea_ok          <= 1'b0;
+      timing_refab_ok         <= 1'b0;
+      timing_all_closed       <= 1'b0;
     end else begin
-      timing_bank_ready <= bank_ready_d;
-      timing_prea_ok    <= &bank_prea_ok && !picked;
-      timing_refab_ok   <= &bank_refab_ok && !picked;
-      timing_all_closed <= &bank_closed && !picked;
+      timing_bank_ready       <= bank_ready_d;
+      // One more activate in the next cycle would make today's third latest the fourth.
+      timing_faw_ok_after_act <= faw_d[NUM_FAW-2].met[ROW_PHASE];
+      timing_prea_ok          <= &bank_prea_ok;
+      timing_refab_ok         <= &bank_refab_ok;
+      timing_all_closed       <= &bank_closed && !issued;
     end
   end
 

@@ -1,89 +1,166 @@
-// Assertions on the picks seen by the bank timing engine and on its bank state.
+// Assertions on the commands seen by the bank timing engine and on its bank state.
 // The assertions sample rst_n as their disable, which lint reports against the asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module sbm_bank_timing_chk
   import sbm_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */  // a checker reads only the fields it checks
-    input logic                             clk,
-    input logic                             rst_n,
-    input cfg_t                             cfg,
-    input row_cmd_t                         sched_row_cmd,
-    input col_cmd_t    [COL_SLOTS-1:0]      sched_col_cmd,
-    input bank_ready_t [NUM_BANKS-1:0]      timing_bank_ready,
-    input logic                             timing_prea_ok,
-    input logic                             timing_refab_ok,
-    input logic                             timing_all_closed,
-    input logic        [NUM_BANKS-1:0][1:0] state_q
+    input logic                        clk,
+    input logic                        rst_n,
+    input cfg_t                        cfg,
+    input row_cmd_t                    sched_row_issue,
+    input col_issue_t  [COL_SLOTS-1:0] sched_col_issue,
+    input bank_ready_t [NUM_BANKS-1:0] timing_bank_ready,
+    input logic                        timing_faw_ok_after_act,
+    input logic                        timing_prea_ok,
+    input logic                        timing_refab_ok,
+    input logic                        timing_all_closed,
+    input logic        [NUM_BANKS-1:0] open_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam logic [1:0] StateIdle = 2'd0;
-  localparam logic [1:0] StateOpen = 2'd1;
-
+  // COMMANDS OF THIS AND THE PREVIOUS CYCLE
+  // A command was searched one cycle before it issues, with the readiness of that cycle and
+  // corrected by the commands issued then.
   row_cmd_e row_cmd;
   bank_t row_bank;
-  /* verilator lint_off UNUSEDSIGNAL */
-  bank_ready_t row_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign row_cmd   = sched_row_cmd.cmd;
-  assign row_bank  = sched_row_cmd.bank;
-  assign row_ready = timing_bank_ready[row_bank];
+  logic [COL_SLOTS-1:0] col_dram;
+  logic any_cmd;
+  bank_mask_t act_banks;  // ACT this cycle
+  bank_mask_t closing_banks;  // PRE, PREA or a column with auto-precharge this cycle
+  bank_mask_t refresh_banks;  // REFPB or REFAB this cycle
 
-  // ROW PICKS AGAINST READINESS
+  assign row_cmd  = sched_row_issue.cmd;
+  assign row_bank = sched_row_issue.bank;
+  assign any_cmd  = row_cmd != ROW_NOP || col_dram != '0;
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_dram
+    assign col_dram[s] = sched_col_issue[s].valid && !sched_col_issue[s].fwd;
+  end
+
+  always_comb begin
+    act_banks = '0;
+    closing_banks = '0;
+    refresh_banks = '0;
+    if (row_cmd == ROW_ACT) act_banks[row_bank] = 1'b1;
+    if (row_cmd == ROW_PRE) closing_banks[row_bank] = 1'b1;
+    if (row_cmd == ROW_PREA) closing_banks = '1;
+    if (row_cmd == ROW_REFPB) refresh_banks[row_bank] = 1'b1;
+    if (row_cmd == ROW_REFAB) refresh_banks = '1;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (col_dram[s] && sched_col_issue[s].ap) closing_banks[sched_col_issue[s].bank] = 1'b1;
+    end
+  end
+
+  bank_ready_t [NUM_BANKS-1:0] ready_prev;
+  logic faw_after_prev;
+  logic prea_prev;
+  logic refab_prev;
+  logic activate_prev;
+  logic any_prev;
+  bank_mask_t act_prev;
+  bank_mask_t closing_prev;
+  bank_mask_t refresh_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_prev     <= '0;
+      faw_after_prev <= 1'b0;
+      prea_prev      <= 1'b0;
+      refab_prev     <= 1'b0;
+      activate_prev  <= 1'b0;
+      any_prev       <= 1'b0;
+      act_prev       <= '0;
+      closing_prev   <= '0;
+      refresh_prev   <= '0;
+    end else begin
+      ready_prev     <= timing_bank_ready;
+      faw_after_prev <= timing_faw_ok_after_act;
+      prea_prev      <= timing_prea_ok;
+      refab_prev     <= timing_refab_ok;
+      activate_prev  <= row_cmd inside {ROW_ACT, ROW_REFPB};
+      any_prev       <= any_cmd;
+      act_prev       <= act_banks;
+      closing_prev   <= closing_banks;
+      refresh_prev   <= refresh_banks;
+    end
+  end
+
+  // ROW COMMANDS AGAINST READINESS
   act_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) row_cmd == ROW_ACT |-> row_ready.act_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd == ROW_ACT |-> ready_prev[row_bank].act_ok);
   pre_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) row_cmd == ROW_PRE |-> row_ready.pre_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd == ROW_PRE |-> ready_prev[row_bank].pre_ok);
   refpb_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) row_cmd == ROW_REFPB |-> row_ready.ref_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd == ROW_REFPB |-> ready_prev[row_bank].ref_ok);
+  faw_after_activate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd inside {ROW_ACT, ROW_REFPB} && activate_prev |-> faw_after_prev);
   prea_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) row_cmd == ROW_PREA |-> timing_prea_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd == ROW_PREA |-> prea_prev && !any_prev);
   refab_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) row_cmd == ROW_REFAB |-> timing_refab_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd == ROW_REFAB |-> refab_prev && !any_prev);
   row_cmd_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_cmd inside {ROW_NOP, ROW_ACT, ROW_PRE, ROW_PREA, ROW_REFPB, ROW_REFAB});
 
-  // COLUMN PICKS AGAINST READINESS
+  // The readiness does not see the commands of the previous cycle, so a bank addressed then must
+  // be left alone by the commands below.
+  act_after_bank_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd inside {ROW_ACT, ROW_REFPB}
+      |-> !act_prev[row_bank] && !closing_prev[row_bank] && !refresh_prev[row_bank]);
+  pre_after_bank_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd == ROW_PRE |-> !act_prev[row_bank] && !closing_prev[row_bank]);
+
+  // COLUMNS AGAINST READINESS
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_slot
     bank_t col_bank;
-    assign col_bank = sched_col_cmd[s].bank;
+    logic  col_rd;
+    logic  col_wr;
+    assign col_bank = sched_col_issue[s].bank;
+    assign col_rd   = col_dram[s] && !sched_col_issue[s].write;
+    assign col_wr   = col_dram[s] && sched_col_issue[s].write;
 
     rd_ready :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sched_col_cmd[s].cmd == COL_RD |-> timing_bank_ready[col_bank].rd_ok[s]);
+    assert property (@(posedge clk) disable iff (!rst_n) col_rd |-> ready_prev[col_bank].rd_ok[s]);
     wr_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) col_wr |-> ready_prev[col_bank].wr_ok[s]);
+    column_after_bank_command :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_col_cmd[s].cmd == COL_WR |-> timing_bank_ready[col_bank].wr_ok[s]);
-    col_cmd_known :
+        col_dram[s] |-> !act_prev[col_bank] && !closing_prev[col_bank]);
+    forward_is_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_col_cmd[s].cmd inside {COL_NOP, COL_RD, COL_WR});
+        sched_col_issue[s].valid && sched_col_issue[s].fwd |-> !sched_col_issue[s].write);
 
-    // The row pick removes its bank from the column picks of the cycle.
+    // The row command removes its bank from the columns of the cycle.
     col_not_row_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_col_cmd[s].cmd != COL_NOP && row_cmd inside {ROW_ACT, ROW_PRE, ROW_REFPB}
-        |-> col_bank != row_bank);
+        col_dram[s] && row_cmd inside {ROW_ACT, ROW_PRE, ROW_REFPB} |-> col_bank != row_bank);
     col_not_prea :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_col_cmd[s].cmd != COL_NOP |-> !(row_cmd inside {ROW_PREA, ROW_REFAB}));
+        col_dram[s] |-> !(row_cmd inside {ROW_PREA, ROW_REFAB}));
   end
 
   // Readiness of slot 1 ignores slot 0 of the same cycle. That holds because both columns have
   // one direction and different bank groups, and slot 1 lies two CK after slot 0.
   dual_column_safe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_col_cmd[0].cmd != COL_NOP && sched_col_cmd[1].cmd != COL_NOP
-      |-> sched_col_cmd[0].cmd == sched_col_cmd[1].cmd
-          && sched_col_cmd[0].bank[BANK_W-1:BA_W] != sched_col_cmd[1].bank[BANK_W-1:BA_W]
+      col_dram == '1
+      |-> sched_col_issue[0].write == sched_col_issue[1].write
+          && sched_col_issue[0].bank[BANK_W-1:BA_W] != sched_col_issue[1].bank[BANK_W-1:BA_W]
           && cfg.timing.ccd_s <= T_W'(2));
 
   // BANK STATE
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     open_matches_state :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        timing_bank_ready[b].open == (state_q[b] == StateOpen));
+    assert property (@(posedge clk) disable iff (!rst_n) timing_bank_ready[b].open == open_q[b]);
     closed_bank_no_column :
     assert property (@(posedge clk) disable iff (!rst_n)
         !timing_bank_ready[b].open |-> timing_bank_ready[b].rd_ok == '0
@@ -91,39 +168,34 @@ module sbm_bank_timing_chk
     open_bank_no_act :
     assert property (@(posedge clk) disable iff (!rst_n)
         timing_bank_ready[b].open |-> !timing_bank_ready[b].act_ok && !timing_bank_ready[b].ref_ok);
-    // An ACT opens its bank, a column with auto-precharge closes it.
+    // An ACT opens its bank, a PRE or a column with auto-precharge closes it.
     act_opens :
     assert property (@(posedge clk) disable iff (!rst_n)
-        row_cmd == ROW_ACT && row_bank == bank_t'(b)
-        |=> state_q[b] == StateOpen && timing_bank_ready[b].row == $past(
-        sched_row_cmd.row
+        act_banks[b] |=> open_q[b] && timing_bank_ready[b].row == $past(
+        sched_row_issue.row
     ));
+    closing_closes :
+    assert property (@(posedge clk) disable iff (!rst_n) closing_banks[b] |=> !open_q[b]);
     all_closed_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        timing_all_closed |-> state_q[b] != StateOpen);
-    for (genvar s = 0; s < COL_SLOTS; s++) begin : g_ap
-      ap_closes :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          sched_col_cmd[s].cmd != COL_NOP && sched_col_cmd[s].ap && sched_col_cmd[s].bank == bank_t'(b)
-          |=> state_q[b] == StateIdle);
-    end
-    pre_closes :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        row_cmd == ROW_PRE && row_bank == bank_t'(b) |=> state_q[b] == StateIdle);
+    assert property (@(posedge clk) disable iff (!rst_n) timing_all_closed |-> !open_q[b]);
   end
+
+  all_closed_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) any_cmd |=> !timing_all_closed);
 
 endmodule
 
 bind sbm_bank_timing sbm_bank_timing_chk u_sbm_bank_timing_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .cfg              (cfg),
-    .sched_row_cmd    (sched_row_cmd),
-    .sched_col_cmd    (sched_col_cmd),
-    .timing_bank_ready(timing_bank_ready),
-    .timing_prea_ok   (timing_prea_ok),
-    .timing_refab_ok  (timing_refab_ok),
-    .timing_all_closed(timing_all_closed),
-    .state_q          (state_q)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg                    (cfg),
+    .sched_row_issue        (sched_row_issue),
+    .sched_col_issue        (sched_col_issue),
+    .timing_bank_ready      (timing_bank_ready),
+    .timing_faw_ok_after_act(timing_faw_ok_after_act),
+    .timing_prea_ok         (timing_prea_ok),
+    .timing_refab_ok        (timing_refab_ok),
+    .timing_all_closed      (timing_all_closed),
+    .open_q                 (open_q)
 );
 /* verilator lint_on SYNCASYNCNET */

@@ -200,6 +200,83 @@ module tb_bank_timing;
     return t;
   endfunction
 
+  // Every value from its minimum up to a little over two cycles, where a command of the cycle
+  // between search and readiness is closest to the next one.
+  function automatic timing_t short_timing();
+    timing_t t;
+    int turnaround;
+    t = TIMING_DEFAULT;
+    t.rcd = T_W'($urandom_range(1, 10));
+    t.rp = T_W'($urandom_range(1, 10));
+    t.ras = T_W'($urandom_range(1, 10));
+    t.rrd_s = T_W'($urandom_range(1, 10));
+    t.rrd_l = T_W'($urandom_range(1, 10));
+    t.rc = T_W'($urandom_range(int'(t.rrd_l), 12));
+    t.faw = T_W'($urandom_range(1, 20));
+    t.ccd_s = T_W'($urandom_range(2, 6));
+    t.ccd_l = T_W'($urandom_range(int'(t.ccd_s), 10));
+    t.wtr_s = T_W'($urandom_range(0, 8));
+    t.wtr_l = T_W'($urandom_range(0, 8));
+    t.rtp = T_W'($urandom_range(1, 10));
+    t.wr = T_W'($urandom_range(0, 8));
+    t.rl = T_W'($urandom_range(2, 10));
+    t.wl = T_W'($urandom_range(2, 8));
+    turnaround = int'(t.rl) + 2 - int'(t.wl);
+    t.rtw = T_W'($urandom_range((turnaround > 0) ? turnaround : 0, 12));
+    t.rfcpb = TLONG_W'($urandom_range(int'(t.rrd_l), 12));
+    t.rfcab = TLONG_W'($urandom_range(1, 12));
+    return t;
+  endfunction
+
+  // The smallest legal set, and one near the top of every range for the timer widths
+  function automatic timing_t minimum_timing();
+    timing_t t;
+    t = TIMING_DEFAULT;
+    t.rcd = 1;
+    t.rp = 1;
+    t.ras = 1;
+    t.rc = 1;
+    t.rrd_s = 1;
+    t.rrd_l = 1;
+    t.faw = 1;
+    t.ccd_s = 2;
+    t.ccd_l = 2;
+    t.wtr_s = 0;
+    t.wtr_l = 0;
+    t.rtp = 1;
+    t.wr = 0;
+    t.rl = 2;
+    t.wl = 2;
+    t.rtw = 2;
+    t.rfcpb = 1;
+    t.rfcab = 1;
+    return t;
+  endfunction
+
+  function automatic timing_t long_timing();
+    timing_t t;
+    t = TIMING_DEFAULT;
+    t.rcd = T_W'($urandom_range(200, 255));
+    t.rp = T_W'($urandom_range(200, 255));
+    t.ras = T_W'($urandom_range(200, 255));
+    t.rrd_s = T_W'($urandom_range(100, 255));
+    t.rrd_l = T_W'($urandom_range(100, 255));
+    t.rc = T_W'($urandom_range(int'(t.rrd_l), 255));
+    t.faw = T_W'($urandom_range(200, 255));
+    t.ccd_s = T_W'($urandom_range(2, 255));
+    t.ccd_l = T_W'($urandom_range(int'(t.ccd_s), 255));
+    t.wtr_s = T_W'($urandom_range(200, 255));
+    t.wtr_l = T_W'($urandom_range(200, 255));
+    t.rtp = T_W'($urandom_range(200, 255));
+    t.wr = T_W'($urandom_range(200, 255));
+    t.rl = T_W'($urandom_range(50, 63));
+    t.wl = T_W'($urandom_range(20, 31));
+    t.rtw = T_W'($urandom_range(int'(t.rl) + 2 - int'(t.wl), 255));
+    t.rfcpb = TLONG_W'($urandom_range(int'(t.rrd_l), 1023));
+    t.rfcab = TLONG_W'($urandom_range(900, 1023));
+    return t;
+  endfunction
+
   task automatic do_run(input timing_t t, input int cycles);
     rst_n = 0;
     run = 0;
@@ -215,6 +292,21 @@ module tb_bank_timing;
 
   int seed;
   timing_t timing;
+  string correction_rules[] = '{
+      "bank addressed",
+      "tRRD_S",
+      "tRRD_L",
+      "tFAW",
+      "tWR",
+      "tRTP",
+      "tCCD_S",
+      "tCCD_L",
+      "tWTR_S",
+      "tWTR_L",
+      "tRTW",
+      "command before PREA",
+      "command before REFAB"
+  };
 
   initial begin
     checks = 0;
@@ -229,10 +321,12 @@ module tb_bank_timing;
     self_test();
 
     do_run(TIMING_DEFAULT, RUN_CYCLES);
+    do_run(minimum_timing(), RUN_CYCLES);
     for (int r = 0; r < RANDOM_RUNS; r++) begin
-      timing = random_timing();
+      timing = (r % 2 == 0) ? random_timing() : short_timing();
       do_run(timing, RUN_CYCLES);
     end
+    do_run(long_timing(), 2 * RUN_CYCLES);
     #2 rst_n = 0;
     @(posedge clk);
 
@@ -243,11 +337,23 @@ module tb_bank_timing;
     end
     check(u_pc0.dual_columns > 0 && u_pc1.dual_columns > 0, "no cycle with two columns");
     check(u_pc0.auto_precharges > 0 && u_pc1.auto_precharges > 0, "no auto-precharge");
+    check(u_pc0.forwards > 0 && u_pc1.forwards > 0, "no forwarded read");
+    check(u_pc0.row_after_row > 0 && u_pc1.row_after_row > 0, "no row commands in adjacent cycles");
+    check(u_pc0.column_after_column > 0 && u_pc1.column_after_column > 0,
+          "no columns to one bank group in adjacent cycles");
+    check(u_pc0.act_after_activate > 0 && u_pc1.act_after_activate > 0,
+          "no activates in adjacent cycles");
+    // Each rule of the correction must have stopped a command that the readiness allowed.
+    foreach (correction_rules[i]) begin
+      check(u_pc0.corrected.exists(correction_rules[i]) && u_pc1.corrected.exists(
+            correction_rules[i]), $sformatf("correction for %s never needed", correction_rules[i]));
+    end
 
     $display("commands pc0 ACT %0d PRE %0d PREA %0d REFPB %0d REFAB %0d RD %0d WR %0d",
              u_pc0.issued[CMD_ACT], u_pc0.issued[CMD_PRE], u_pc0.issued[CMD_PREA],
              u_pc0.issued[CMD_REFPB], u_pc0.issued[CMD_REFAB], u_pc0.issued[CMD_RD],
              u_pc0.issued[CMD_WR]);
+    foreach (u_pc0.corrected[rule]) $display("pc0 correction %s: %0d", rule, u_pc0.corrected[rule]);
     checks += u_pc0.checks + u_pc1.checks;
     errors += u_pc0.errors + u_pc1.errors;
     $display("bank_timing: %0d checks, %0d errors", checks, errors);

@@ -218,6 +218,15 @@ package timing_check_pkg;
       return !broken;
     endfunction
 
+    // tFAW alone for an activate at CK ck, with one more activate at CK extra_ck before it
+    function bit faw_legal_after(longint extra_ck, longint ck);
+      longint window[$];
+      window = activates;
+      window.push_back(extra_ck);
+      if (window.size() < 4) return 1;
+      return ck >= window[window.size()-4] + faw;
+    endfunction
+
     // First CK from from_ck on at which the command would be legal, -1 if none within 4096 CK
     function longint earliest(cmd_kind_e kind, int b, longint from_ck);
       for (longint ck = from_ck; ck < from_ck + 4096; ck++) begin
