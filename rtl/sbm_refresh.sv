@@ -7,7 +7,7 @@ module sbm_refresh
     /* verilator lint_off UNUSEDSIGNAL */  // refresh fields, stop and restart, command and bank only
     input  cfg_t         cfg,
     input  pwr_pc_ctrl_t pwr_pc_ctrl,
-    input  row_cmd_t     sched_row_cmd,    // picked this cycle
+    input  row_cmd_t     sched_row_issue,  // issued this cycle
     /* verilator lint_on UNUSEDSIGNAL */
     input  bank_mask_t   policy_bank_hit,  // banks with queued hits
     input  logic         sched_idle,       // no queued request
@@ -34,7 +34,7 @@ module sbm_refresh
 
   // REFRESH MODE
   // A local copy of REFRESH.ALL_BANK, one cycle late, keeps the register's fan-out into both
-  // pseudo-channels off the pick paths. The field only changes before init or in self-refresh,
+  // pseudo-channels off the search paths. The field only changes before init or in self-refresh,
   // when no refresh runs.
   logic all_bank_q;
 
@@ -69,67 +69,51 @@ module sbm_refresh
   end
 
   // DEBT
-  // The refresh pick arrives late in the cycle, so every next value below is formed both as if
-  // a refresh issues this cycle and as if not, from registers only, and the pick selects last.
   logic  issued;
   debt_t debt_q;
   debt_t debt_d;
-  debt_t debt_if_issued;
-  debt_t debt_if_not;
 
-  assign issued = sched_row_cmd.cmd == ROW_REFPB || sched_row_cmd.cmd == ROW_REFAB;
-
-  always_comb begin
-    debt_if_issued = tick ? debt_q : debt_q - debt_t'(1);
-    debt_if_not = (tick && debt_q != DEBT_MAX) ? debt_q + debt_t'(1) : debt_q;
-  end
+  assign issued = sched_row_issue.cmd == ROW_REFPB || sched_row_issue.cmd == ROW_REFAB;
 
   always_comb begin
     if (restart) begin
       debt_d = '0;
     end else if (issued) begin
-      debt_d = debt_if_issued;
+      debt_d = tick ? debt_q : debt_q - debt_t'(1);
     end else begin
-      debt_d = debt_if_not;
+      debt_d = (tick && debt_q != DEBT_MAX) ? debt_q + debt_t'(1) : debt_q;
     end
   end
 
   // ROUND OF PER-BANK REFRESHES
-  // A REFPB always names the current target, so the refreshed bank is the target mask.
+  // The refreshed bank is taken from the command, because the target may have moved on in the
+  // cycle between the search and the issue.
   bank_mask_t done_q;
   bank_mask_t done_d;
-  bank_mask_t done_if_issued;
-  bank_mask_t target_mask_q;
-  logic       refpb_issued;
+  bank_mask_t issued_mask;
+  bank_mask_t done_after;
 
-  function automatic bank_mask_t round_left(input bank_mask_t done);
-    return &done ? '0 : done;
-  endfunction
-
-  assign refpb_issued   = sched_row_cmd.cmd == ROW_REFPB;
-  assign done_if_issued = round_left(done_q | target_mask_q);
+  assign issued_mask = bank_mask_t'(1) << sched_row_issue.bank;
+  assign done_after  = done_q | issued_mask;
 
   always_comb begin
     if (restart) begin
       done_d = '0;
-    end else if (refpb_issued) begin
-      done_d = done_if_issued;
+    end else if (sched_row_issue.cmd == ROW_REFPB) begin
+      done_d = &done_after ? '0 : done_after;
     end else begin
       done_d = done_q;
     end
   end
 
   // TARGET BANK
-  // Prefer banks of the round with no queued hits. An urgent target is held until it is
-  // refreshed, so that the bank it disables can drain and close. The target is kept both as a
-  // bank number and as a one-hot mask, decoded before the late select.
+  // Prefer banks of the round with no queued hits. An urgent target is held until a refresh
+  // issues, so that the bank it disables can drain and close.
   logic       urgent_q;
   bank_t      target_q;
   bank_t      target_d;
+  bank_mask_t target_mask_q;
   bank_mask_t target_mask_d;
-  bank_mask_t mask_after;
-  bank_mask_t mask_stay;
-  bank_mask_t mask_fresh;
 
   function automatic bank_mask_t lowest_bank(input bank_mask_t mask);
     return mask & (~mask + bank_mask_t'(1));
@@ -150,19 +134,11 @@ module sbm_refresh
     return bank;
   endfunction
 
-  assign mask_after = choose_mask(done_if_issued, policy_bank_hit);
-  assign mask_stay  = choose_mask(done_q, policy_bank_hit);
-  assign mask_fresh = choose_mask('0, policy_bank_hit);
-
   always_comb begin
-    if (restart) begin
-      target_mask_d = mask_fresh;
-    end else if (issued) begin
-      target_mask_d = mask_after;
-    end else if (urgent_q) begin
+    if (urgent_q && !issued && !restart) begin
       target_mask_d = target_mask_q;
     end else begin
-      target_mask_d = mask_stay;
+      target_mask_d = choose_mask(done_d, policy_bank_hit);
     end
   end
 
@@ -173,63 +149,39 @@ module sbm_refresh
   // hits (in all-bank mode, while any request is queued).
   debt_t pullin_floor;
   debt_t urgent_level;
+  logic  owed;
+  logic  postpone;
+  logic  pull_in;
+  logic  urgent_d;
+  logic  due_d;
 
   assign pullin_floor = -debt_t'(cfg.ref_pullin_limit);
   assign urgent_level = (cfg.ref_postpone_limit > REF_DEBT_W'(2)) ?
       debt_t'(cfg.ref_postpone_limit) - debt_t'(1) : debt_t'(1);
 
-  // Request valid and urgency for a given next debt and round
-  function automatic logic [1:0] request(
-      input debt_t debt, input bank_mask_t done, input bank_mask_t hit, input logic idle,
-      input logic all_bank, input debt_t level, input debt_t floor);
-    logic owed;
-    logic urgent;
-    logic postpone;
-    logic pull_in;
-    owed = debt > debt_t'(0);
-    urgent = owed && debt >= level;
-    postpone = all_bank ? !idle : (~done & ~hit) == '0;
-    pull_in = idle && !owed && debt > floor;
-    return {(owed && (urgent || !postpone)) || pull_in, urgent};
-  endfunction
+  assign owed = debt_d > debt_t'(0);
+  assign urgent_d = owed && debt_d >= urgent_level;
+  assign postpone = all_bank_q ? !sched_idle : (~done_d & ~policy_bank_hit) == '0;
+  assign pull_in = sched_idle && !owed && debt_d > pullin_floor;
+  assign due_d = (owed && (urgent_d || !postpone)) || pull_in;
 
-  logic       [1:0] request_if_issued;
-  logic       [1:0] request_if_not;
-  logic       [1:0] request_restart;
-  logic             req_valid_d;
-  logic             urgent_d;
-  bank_mask_t       urgent_mask_d;
+  // A refresh picked this cycle issues in the next one, when the scheduler masks the request if
+  // its bank matches. If the target moves now (also at a restart), that mask would miss, so the
+  // request is withheld for a cycle. A request shown while a refresh issues was already masked.
+  logic       req_valid_q;
+  logic       req_valid_d;
+  logic       resteer;
+  bank_mask_t urgent_mask_d;
 
-  assign request_if_issued = request(
-      debt_if_issued,
-      done_if_issued,
-      policy_bank_hit,
-      sched_idle,
-      all_bank_q,
-      urgent_level,
-      pullin_floor
-  );
-  assign request_if_not = request(
-      debt_if_not, done_q, policy_bank_hit, sched_idle, all_bank_q, urgent_level, pullin_floor
-  );
-  assign request_restart = request(
-      '0, '0, policy_bank_hit, sched_idle, all_bank_q, urgent_level, pullin_floor
-  );
+  assign resteer = refresh_req.valid && !all_bank_q && !issued && target_mask_d != target_mask_q;
+  assign req_valid_d = due_d && !resteer;
 
   always_comb begin
-    if (restart) begin
-      {req_valid_d, urgent_d} = request_restart;
-    end else if (issued) begin
-      {req_valid_d, urgent_d} = request_if_issued;
-    end else begin
-      {req_valid_d, urgent_d} = request_if_not;
-    end
     urgent_mask_d = '0;
     if (urgent_d) urgent_mask_d = all_bank_q ? '1 : target_mask_d;
   end
 
   // REGISTERS
-  logic       req_valid_q;
   bank_mask_t urgent_mask_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -258,10 +210,11 @@ module sbm_refresh
 
   // OUTPUTS
   // The stop input gates the registered request at once, so no refresh is picked after it rises.
-  assign refresh_req.valid    = req_valid_q && running;
-  assign refresh_req.all_bank = all_bank_q;
-  assign refresh_req.bank     = target_q;
-  assign refresh_due          = urgent_q && armed_q;
-  assign refresh_urgent       = running ? urgent_mask_q : '0;
+  assign refresh_req.valid     = req_valid_q && running;
+  assign refresh_req.all_bank  = all_bank_q;
+  assign refresh_req.bank      = target_q;
+  assign refresh_req.bank_mask = target_mask_q;
+  assign refresh_due           = urgent_q && armed_q;
+  assign refresh_urgent        = running ? urgent_mask_q : '0;
 
 endmodule

@@ -1,4 +1,4 @@
-// Assertions on refresh debt and on the refreshes picked against the requests.
+// Assertions on refresh debt and on the refreshes issued against the requests.
 // The assertions sample rst_n as their disable, which lint reports against the asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module sbm_refresh_chk
@@ -10,7 +10,7 @@ module sbm_refresh_chk
     input logic                     clk,
     input logic                     rst_n,
     input cfg_t                     cfg,
-    input row_cmd_t                 sched_row_cmd,
+    input row_cmd_t                 sched_row_issue,
     input ref_req_t                 refresh_req,
     input bank_mask_t               refresh_urgent,
     input logic                     refresh_due,
@@ -23,13 +23,27 @@ module sbm_refresh_chk
 
   logic refpb;
   logic refab;
-  assign refpb = sched_row_cmd.cmd == ROW_REFPB;
-  assign refab = sched_row_cmd.cmd == ROW_REFAB;
+  assign refpb = sched_row_issue.cmd == ROW_REFPB;
+  assign refab = sched_row_issue.cmd == ROW_REFAB;
+
+  ref_req_t req_prev;
+  logic running_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_prev     <= '0;
+      running_prev <= 1'b0;
+    end else begin
+      req_prev     <= refresh_req;
+      running_prev <= running;
+    end
+  end
 
   // DEBT BOUNDS
   // While stopped (power-down, self-refresh) the debt runs on, and urgency wakes the channel.
   debt_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) running && $past(running) |-> debt_q <= $signed(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && running_prev |-> debt_q <= $signed(
       {1'b0, cfg.ref_postpone_limit}
   ));
   pullin_limit :
@@ -37,28 +51,45 @@ module sbm_refresh_chk
       {1'b0, cfg.ref_pullin_limit}
   ));
 
-  // PICKS AGAINST REQUESTS
+  // ISSUED REFRESHES AGAINST REQUESTS
+  // A refresh issues one cycle after the search that saw its request.
   refpb_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refpb |-> refresh_req.valid && !refresh_req.all_bank && sched_row_cmd.bank == refresh_req.bank);
+      refpb |-> req_prev.valid && !req_prev.all_bank && req_prev.bank == sched_row_issue.bank);
   refab_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refab |-> refresh_req.valid && refresh_req.all_bank);
+      refab |-> req_prev.valid && req_prev.all_bank);
   refpb_once_per_round :
-  assert property (@(posedge clk) disable iff (!rst_n) refpb |-> !done_q[sched_row_cmd.bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) refpb |-> !done_q[sched_row_issue.bank]);
+
+  // The scheduler masks a request of the bank being refreshed, so a request shown beside an
+  // issued refresh must name that bank.
+  request_matches_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refpb && refresh_req.valid |-> refresh_req.bank == sched_row_issue.bank);
+  no_refresh_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refpb || refab |=> !(sched_row_issue.cmd inside {ROW_REFPB, ROW_REFAB}));
 
   // OUTPUTS
+  // The request drops for a cycle when its bank moves, which may be the cycle urgency begins.
   urgent_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refresh_urgent != '0 |-> refresh_req.valid && refresh_due);
+      refresh_urgent != '0 |-> refresh_due && (refresh_req.valid
+      || (req_prev.valid && !refresh_req.all_bank && refresh_req.bank != req_prev.bank)));
   urgent_one_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refresh_urgent != '0 && !refresh_req.all_bank |-> $onehot(
+      refresh_urgent != '0 && !refresh_req.all_bank
+      |-> $onehot(
       refresh_urgent
   ) && refresh_urgent[refresh_req.bank]);
   target_mask_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+      target_mask_q
+  ) && target_mask_q[refresh_req.bank]);
+  bank_mask_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot(target_mask_q) && target_mask_q[refresh_req.bank]);
+      refresh_req.bank_mask == bank_mask_t'(1) << refresh_req.bank);
   stopped_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !running |-> !refresh_req.valid && refresh_urgent == '0);
@@ -69,16 +100,16 @@ module sbm_refresh_chk
 endmodule
 
 bind sbm_refresh sbm_refresh_chk u_sbm_refresh_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cfg           (cfg),
-    .sched_row_cmd (sched_row_cmd),
-    .refresh_req   (refresh_req),
-    .refresh_urgent(refresh_urgent),
-    .refresh_due   (refresh_due),
-    .debt_q        (debt_q),
-    .done_q        (done_q),
-    .target_mask_q (target_mask_q),
-    .running       (running)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg            (cfg),
+    .sched_row_issue(sched_row_issue),
+    .refresh_req    (refresh_req),
+    .refresh_urgent (refresh_urgent),
+    .refresh_due    (refresh_due),
+    .debt_q         (debt_q),
+    .done_q         (done_q),
+    .target_mask_q  (target_mask_q),
+    .running        (running)
 );
 /* verilator lint_on SYNCASYNCNET */

@@ -6,7 +6,8 @@ module tb_refresh;
   logic rst_n;
   cfg_t cfg;
   pwr_pc_ctrl_t pwr_pc_ctrl;
-  row_cmd_t row_cmd;
+  row_cmd_t row_issue;  // issue register, picked in the previous cycle
+  row_cmd_t row_search;  // picked this cycle
   bank_mask_t bank_hit;
   logic idle;
   ref_req_t req;
@@ -18,7 +19,7 @@ module tb_refresh;
       .rst_n          (rst_n),
       .cfg            (cfg),
       .pwr_pc_ctrl    (pwr_pc_ctrl),
-      .sched_row_cmd  (row_cmd),
+      .sched_row_issue(row_issue),
       .policy_bank_hit(bank_hit),
       .sched_idle     (idle),
       .refresh_req    (req),
@@ -63,6 +64,7 @@ module tb_refresh;
   int bank_before;
   bit refreshed_before;
   bit restart_before;
+  bit valid_before;
 
   function automatic longint interval_ck();
     return cfg.ref_all_bank ? longint'(cfg.timing.refi) : longint'(cfg.timing.refi) / 16;
@@ -91,6 +93,8 @@ module tb_refresh;
   int refreshes;
   int held;
   int postponed;
+  int masked;
+  int resteered;
 
   // STIMULUS SETTINGS OF A PHASE
   int issue_rate;  // percent per cycle while requested
@@ -102,18 +106,22 @@ module tb_refresh;
   int urgent_wait;
   bit restart_enable;  // restarts in mid-run
 
-  // One cycle: inputs, output checks against the model, then the model update.
+  // One cycle: inputs, output checks against the model, the search, then the model update.
+  // A refresh picked in one cycle is in the issue register of the next.
   task automatic step();
     longint debt;
     bit running;
     bit restart;
     bit want_valid;
     bit wait_for_quiet;
+    bit resteer;
+    bit refreshing;
     bit issue;
     @(posedge clk);
     #1;
     cycle++;
-    row_cmd = '0;
+    row_issue = row_search;
+    row_search = '0;
     pwr_pc_ctrl = '0;
 
     // power control for this cycle
@@ -136,9 +144,17 @@ module tb_refresh;
     want_valid = running && ((debt > 0 && (model_urgent(debt) || !wait_for_quiet)) ||
                              (idle_before && debt <= 0 && debt > -longint'(cfg.ref_pullin_limit)));
     if (running && debt > 0 && !model_urgent(debt) && wait_for_quiet) postponed++;
+    // A request shown in the previous cycle, when no refresh issued, is withheld for a cycle if
+    // its bank moves, because a refresh picked from it would no longer match the mask.
+    resteer = valid_before && !refreshed_before && !cfg.ref_all_bank &&
+        int'(req.bank) != bank_before;
+    if (resteer && want_valid) resteered++;
     check(u_dut.debt_q == 6'(debt), $sformatf("debt %0d, model %0d", u_dut.debt_q, debt));
-    check(req.valid == want_valid, $sformatf(
-          "refresh_req.valid %0b, model %0b (debt %0d)", req.valid, want_valid, debt));
+    check(req.valid == (want_valid && !resteer), $sformatf(
+          "refresh_req.valid %0b, model %0b (debt %0d, bank moved %0b)", req.valid, want_valid,
+          debt, resteer));
+    check(req.bank_mask == bank_mask_t'(1) << req.bank, $sformatf(
+          "refresh_req.bank_mask %h for bank %0d", req.bank_mask, req.bank));
     check(due == (armed && model_urgent(debt)), $sformatf("refresh_due %0b with debt %0d", due,
                                                            debt));
     check(req.all_bank == cfg.ref_all_bank, "refresh_req.all_bank differs from the mode");
@@ -169,9 +185,17 @@ module tb_refresh;
       end
     end
 
-    // the scheduler side
+    // the scheduler side: a request is masked while its refresh is in the issue register
+    refreshing = row_issue.cmd inside {ROW_REFPB, ROW_REFAB};
+    if (refreshing && req.valid) begin
+      masked++;
+      if (row_issue.cmd == ROW_REFPB)
+        check(req.bank == row_issue.bank, $sformatf(
+              "request for bank %0d beside a refresh of bank %0d", req.bank, row_issue.bank));
+    end
     issue = 0;
-    if (req.valid) begin
+    if (req.valid && !(row_issue.cmd == ROW_REFAB ||
+                       (row_issue.cmd == ROW_REFPB && row_issue.bank == req.bank))) begin
       if (lazy) begin
         issue = (urgent != '0) && (urgent_wait >= urgent_delay);
         urgent_wait = (urgent != '0 && !issue) ? urgent_wait + 1 : 0;
@@ -180,8 +204,8 @@ module tb_refresh;
       end
     end
     if (issue) begin
-      row_cmd.cmd  = cfg.ref_all_bank ? ROW_REFAB : ROW_REFPB;
-      row_cmd.bank = req.bank;
+      row_search.cmd  = cfg.ref_all_bank ? ROW_REFAB : ROW_REFPB;
+      row_search.bank = req.bank;
       refreshes++;
       if (debt <= 0) pulled_in++;
     end
@@ -193,7 +217,8 @@ module tb_refresh;
     // model update at the end of the cycle
     urgent_before = model_urgent(debt);
     bank_before = int'(req.bank);
-    refreshed_before = issue;
+    valid_before = req.valid;
+    refreshed_before = refreshing;
     restart_before = restart;
     if (restart) begin
       armed = 1;
@@ -203,10 +228,10 @@ module tb_refresh;
       restarts++;
     end else begin
       if (armed) running_cycles++;
-      if (issue) begin
+      if (refreshing) begin
         issued++;
-        if (!cfg.ref_all_bank) begin
-          done[req.bank] = 1;
+        if (row_issue.cmd == ROW_REFPB) begin
+          done[row_issue.bank] = 1;
           if (&done) done = '0;
         end
       end
@@ -217,7 +242,8 @@ module tb_refresh;
 
   task automatic reset_dut();
     rst_n = 0;
-    row_cmd = '0;
+    row_issue = '0;
+    row_search = '0;
     pwr_pc_ctrl = '0;
     repeat (3) @(posedge clk);
     #2 rst_n = 1;
@@ -230,6 +256,7 @@ module tb_refresh;
     urgent_before = 0;
     restart_before = 0;
     refreshed_before = 0;
+    valid_before = 0;
     bank_before = 0;
   endtask
 
@@ -240,12 +267,16 @@ module tb_refresh;
     cycle++;
     pwr_pc_ctrl = '0;
     pwr_pc_ctrl.refresh_restart = 1;
-    row_cmd = '0;
+    row_issue = row_search;
+    row_search = '0;
     armed = 1;
     running_cycles = 0;
     issued = 0;
     done = '0;
     restart_before = 1;
+    refreshed_before = row_issue.cmd inside {ROW_REFPB, ROW_REFAB};
+    valid_before = req.valid;
+    bank_before = int'(req.bank);
     idle_before = idle;
     hit_before = bank_hit;
   endtask
@@ -269,6 +300,8 @@ module tb_refresh;
     refreshes = 0;
     held = 0;
     postponed = 0;
+    masked = 0;
+    resteered = 0;
     cfg = '0;
     cfg.timing = TIMING_DEFAULT;
     cfg.ref_postpone_limit = REF_POSTPONE_DEFAULT;
@@ -333,8 +366,11 @@ module tb_refresh;
     check(held > 0, "urgent bank never held");
     check(postponed > 0, "no due refresh postponed");
     check(restarts > 0, "no restart in mid-run");
+    check(masked > 0, "no request masked by an issued refresh");
+    check(resteered > 0, "no request withheld after its bank moved");
     $display("refreshes %0d, pulled in %0d, urgent cycles %0d, steered %0d, restarts %0d, postponed %0d",
              refreshes, pulled_in, urgent_seen, steered, restarts, postponed);
+    $display("masked %0d, withheld after a move %0d", masked, resteered);
     $display("refresh: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "refresh failed");
     $finish;
