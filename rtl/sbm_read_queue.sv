@@ -5,15 +5,15 @@ module sbm_read_queue
     input  logic                           clk,
     input  logic                           rst_n,
     input  rd_insert_t  [INSERT_LANES-1:0] rd_insert,
-    input  raw_resp_t   [INSERT_LANES-1:0] wq_raw_resp,        // same cycle as rd_insert
-    output fwd_pin_t    [INSERT_LANES-1:0] rq_fwd_pin,
-    input  wr_tag_t     [   COL_SLOTS-1:0] wq_wr_tag,          // writes picked this cycle
+    input  raw_resp_t   [INSERT_LANES-1:0] wq_raw_resp,        // wbuf_slot one cycle after the rest
+    output fwd_pin_t    [INSERT_LANES-1:0] rq_fwd_pin,         // one cycle after rd_insert
+    input  wr_tag_t     [   COL_SLOTS-1:0] wq_wr_tag,          // writes in the issue registers
     input  bank_ready_t [   NUM_BANKS-1:0] timing_bank_ready,
     input  hit_update_t [ HIT_UPDATES-1:0] policy_hit_update,
     input  logic        [ QUEUE_DEPTH-1:0] policy_bypass_inc,
-    input  q_pick_t     [   COL_SLOTS-1:0] sched_pick,
+    input  col_issue_t  [   COL_SLOTS-1:0] sched_col_issue,
     output q_view_t     [ QUEUE_DEPTH-1:0] rq_view,
-    output q_issue_t    [   COL_SLOTS-1:0] rq_issue,           // one cycle after sched_pick
+    output q_issue_t    [   COL_SLOTS-1:0] rq_issue,           // one cycle after sched_col_issue
     output logic        [             1:0] rq_credit,          // entries freed this cycle
     output logic        [    QCOUNT_W-1:0] rq_count
 );
@@ -24,21 +24,16 @@ module sbm_read_queue
   logic    [ QUEUE_DEPTH-1:0]             cam_issued;
   logic    [ QUEUE_DEPTH-1:0][ AUX_W-1:0] cam_aux;
   logic    [INSERT_LANES-1:0][QIDX_W-1:0] cam_push_ptr;
-  logic    [   COL_SLOTS-1:0]             cam_issue_valid;
-  logic    [   COL_SLOTS-1:0][QIDX_W-1:0] cam_issue_ptr;
-  logic    [   COL_SLOTS-1:0][PORT_W-1:0] cam_issue_port;
-  col_t    [   COL_SLOTS-1:0]             cam_issue_col;
-  logic    [   COL_SLOTS-1:0][ AUX_W-1:0] cam_issue_aux;
-  // The read queue has no stale marks and finds its payload through the issue pointers.
+  // The read queue has no stale marks, and the view carries the pointers.
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [ QUEUE_DEPTH-1:0]             cam_stale;
   logic    [ QUEUE_DEPTH-1:0][QIDX_W-1:0] cam_ptr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // WRITE TAGS
-  // Tags are registered before they release waiting reads, which keeps the pick path of the
-  // write queue out of this queue's next-state logic. A read whose write was picked in its own
-  // insert cycle is released one cycle later by the registered tag.
+  // Tags are registered before they release waiting reads. A read whose write sits in the issue
+  // registers in the read's own insert cycle still matches it, and is released one cycle later by
+  // the registered tag.
   wr_tag_t [   COL_SLOTS-1:0]             wr_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -51,7 +46,8 @@ module sbm_read_queue
 
   // OLDER READS OF THE SAME BLOCK
   // A read must not forward while an older unissued read of its block is queued, because the
-  // older read may then see a later write from the DRAM and the values would run backwards.
+  // older read may then see a later write from the DRAM and the values would run backwards. An
+  // older read held in the issue registers still counts, which only costs a forward.
   logic [INSERT_LANES-1:0] older_same_block;
 
   always_comb begin
@@ -98,9 +94,15 @@ module sbm_read_queue
     assign lane_row[l] = rd_insert[l].row;
     assign lane_col[l] = rd_insert[l].col;
     assign lane_tag[l] = wq_raw_resp[l].tag;
+  end
 
-    assign rq_fwd_pin[l].valid = rd_insert[l].valid && lane_fwd[l];
-    assign rq_fwd_pin[l].slot = wq_raw_resp[l].wbuf_slot;
+  // READS IN THE ISSUE REGISTERS
+  logic    [COL_SLOTS-1:0] issue_read;
+  q_pick_t [COL_SLOTS-1:0] cam_pick;
+
+  for (genvar k = 0; k < COL_SLOTS; k++) begin : g_pick
+    assign issue_read[k] = sched_col_issue[k].valid && !sched_col_issue[k].write;
+    assign cam_pick[k]   = '{valid: issue_read[k], ptr: sched_col_issue[k].ptr};
   end
 
   // CAM
@@ -111,68 +113,132 @@ module sbm_read_queue
       .TRACK_STALE    (1'b0),
       .AUX0_BLOCKS_HIT(1'b1)
   ) u_cam (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push_valid     (lane_valid),
-      .push_port      (lane_port),
-      .push_bank      (lane_bank),
-      .push_row       (lane_row),
-      .push_col       (lane_col),
-      .push_hit       (lane_hit),
-      .push_wait      (lane_wait),
-      .push_wait_tag  (lane_tag),
-      .push_stale     ('0),
-      .push_aux       (lane_aux),
-      .cam_push_ptr   (cam_push_ptr),
-      .hit_update     (policy_hit_update),
-      .bypass_inc     (policy_bypass_inc),
-      .stale_set      ('0),
-      .wr_tag         (wr_tag_q),
-      .pick           (sched_pick),
-      .cam_view       (cam_view),
-      .cam_issued     (cam_issued),
-      .cam_stale      (cam_stale),
-      .cam_ptr        (cam_ptr),
-      .cam_aux        (cam_aux),
-      .cam_count      (rq_count),
-      .cam_issue_valid(cam_issue_valid),
-      .cam_issue_ptr  (cam_issue_ptr),
-      .cam_issue_port (cam_issue_port),
-      .cam_issue_col  (cam_issue_col),
-      .cam_issue_aux  (cam_issue_aux),
-      .cam_pop_count  (rq_credit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (lane_valid),
+      .push_port    (lane_port),
+      .push_bank    (lane_bank),
+      .push_row     (lane_row),
+      .push_col     (lane_col),
+      .push_hit     (lane_hit),
+      .push_wait    (lane_wait),
+      .push_wait_tag(lane_tag),
+      .push_stale   ('0),
+      .push_aux     (lane_aux),
+      .cam_push_ptr (cam_push_ptr),
+      .hit_update   (policy_hit_update),
+      .bypass_inc   (policy_bypass_inc),
+      .stale_set    ('0),
+      .wr_tag       (wr_tag_q),
+      .pick         (cam_pick),
+      .cam_view     (cam_view),
+      .cam_issued   (cam_issued),
+      .cam_stale    (cam_stale),
+      .cam_ptr      (cam_ptr),
+      .cam_aux      (cam_aux),
+      .cam_count    (rq_count),
+      .cam_pop_count(rq_credit)
   );
 
   // PAYLOAD
-  logic [QUEUE_DEPTH-1:0][RBUF_SLOT_W-1:0] payload_slot_q;
-  logic [QUEUE_DEPTH-1:0][WBUF_SLOT_W-1:0] payload_wbuf_q;
+  // A lane is written one cycle after its insert, when the write queue has read the slot of the
+  // forward source. The RAM wrapper has one write port, so each lane writes a copy of its own for
+  // each issue slot, and one bit per pointer records which lane wrote it last.
+  localparam int unsigned PAYLOAD_W = RBUF_SLOT_W + WBUF_SLOT_W;
 
-  for (genvar p = 0; p < QUEUE_DEPTH; p++) begin : g_payload
-    logic [INSERT_LANES-1:0] write_lane;
+  logic [INSERT_LANES-1:0]                  lane_write_q;
+  logic [INSERT_LANES-1:0]                  lane_fwd_q;
+  logic [INSERT_LANES-1:0][     QIDX_W-1:0] lane_ptr_q;
+  logic [INSERT_LANES-1:0][RBUF_SLOT_W-1:0] lane_slot_q;
+  logic [ QUEUE_DEPTH-1:0]                  written_by_q;  // 1: lane 1 wrote the pointer last
 
-    assign write_lane[0] = rd_insert[0].valid && cam_push_ptr[0] == QIDX_W'(p);
-    assign write_lane[1] = rd_insert[1].valid && cam_push_ptr[1] == QIDX_W'(p);
-
-    always_ff @(posedge clk) begin
-      if (write_lane[0]) begin
-        payload_slot_q[p] <= rd_insert[0].slot;
-        payload_wbuf_q[p] <= wq_raw_resp[0].wbuf_slot;
-      end else if (write_lane[1]) begin
-        payload_slot_q[p] <= rd_insert[1].slot;
-        payload_wbuf_q[p] <= wq_raw_resp[1].wbuf_slot;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_write_q <= '0;
+      lane_fwd_q   <= '0;
+    end else begin
+      for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+        lane_write_q[l] <= lane_valid[l];
+        lane_fwd_q[l]   <= lane_valid[l] && lane_fwd[l];
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+      if (lane_valid[l]) begin
+        lane_ptr_q[l]  <= cam_push_ptr[l];
+        lane_slot_q[l] <= rd_insert[l].slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_by_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+        if (lane_write_q[l]) written_by_q[lane_ptr_q[l]] <= 1'(l);
+      end
+    end
+  end
+
+  // The pin leaves with the source slot, one cycle after the insert.
+  for (genvar l = 0; l < INSERT_LANES; l++) begin : g_pin
+    assign rq_fwd_pin[l] = '{valid: lane_fwd_q[l], slot: wq_raw_resp[l].wbuf_slot};
+  end
+
   // ISSUE
+  logic [COL_SLOTS-1:0]             issue_valid_q;
+  logic [COL_SLOTS-1:0]             issue_fwd_q;
+  logic [COL_SLOTS-1:0][PORT_W-1:0] issue_port_q;
+  col_t [COL_SLOTS-1:0]             issue_col_q;
+  logic [COL_SLOTS-1:0]             issue_lane_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= '0;
+    end else begin
+      issue_valid_q <= issue_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      if (issue_read[k]) begin
+        issue_fwd_q[k]  <= sched_col_issue[k].fwd;
+        issue_port_q[k] <= sched_col_issue[k].port;
+        issue_col_q[k]  <= sched_col_issue[k].col;
+        issue_lane_q[k] <= written_by_q[sched_col_issue[k].ptr];
+      end
+    end
+  end
+
   for (genvar k = 0; k < COL_SLOTS; k++) begin : g_issue
+    logic [INSERT_LANES-1:0][PAYLOAD_W-1:0] copy_data;
+
+    for (genvar l = 0; l < INSERT_LANES; l++) begin : g_copy
+      sbm_ram_1r1w #(
+          .DEPTH(QUEUE_DEPTH),
+          .WIDTH(PAYLOAD_W)
+      ) u_payload (
+          .clk    (clk),
+          .wr_en  (lane_write_q[l]),
+          .wr_addr(lane_ptr_q[l]),
+          .wr_data({lane_slot_q[l], wq_raw_resp[l].wbuf_slot}),
+          .rd_en  (issue_read[k]),
+          .rd_addr(sched_col_issue[k].ptr),
+          .rd_data(copy_data[l])
+      );
+    end
+
     assign rq_issue[k] = '{
-            valid: cam_issue_valid[k],
-            fwd: cam_issue_aux[k][0],
-            port: cam_issue_port[k],
-            col: cam_issue_col[k],
-            slot: payload_slot_q[cam_issue_ptr[k]],
-            wbuf_slot: payload_wbuf_q[cam_issue_ptr[k]]
+            valid: issue_valid_q[k],
+            fwd: issue_fwd_q[k],
+            port: issue_port_q[k],
+            col: issue_col_q[k],
+            slot: copy_data[issue_lane_q[k]][PAYLOAD_W-1:WBUF_SLOT_W],
+            wbuf_slot: copy_data[issue_lane_q[k]][WBUF_SLOT_W-1:0]
         };
   end
 

@@ -31,7 +31,7 @@ module sbm_reorder_cam
     input logic        [      DEPTH-1:0] bypass_inc,
     input logic        [      DEPTH-1:0] stale_set,
     input wr_tag_t     [  COL_SLOTS-1:0] wr_tag,
-    input q_pick_t     [  COL_SLOTS-1:0] pick,
+    input q_pick_t     [  COL_SLOTS-1:0] pick,        // issue registers, by payload pointer
 
     // ENTRY STATE
     output q_view_t [  DEPTH-1:0]            cam_view,
@@ -40,13 +40,6 @@ module sbm_reorder_cam
     output logic    [  DEPTH-1:0][IDX_W-1:0] cam_ptr,
     output logic    [  DEPTH-1:0][AUX_W-1:0] cam_aux,
     output logic    [COUNT_W-1:0]            cam_count,
-
-    // ENTRIES PICKED IN THE PREVIOUS CYCLE, BY PICK SLOT
-    output logic [COL_SLOTS-1:0]             cam_issue_valid,
-    output logic [COL_SLOTS-1:0][ IDX_W-1:0] cam_issue_ptr,
-    output logic [COL_SLOTS-1:0][PORT_W-1:0] cam_issue_port,
-    output col_t [COL_SLOTS-1:0]             cam_issue_col,
-    output logic [COL_SLOTS-1:0][ AUX_W-1:0] cam_issue_aux,
 
     output logic [1:0] cam_pop_count
 );
@@ -192,13 +185,17 @@ module sbm_reorder_cam
   end
 
   // PICK DECODE
+  // A pick names its entry by payload pointer, because the entries pop between the search and
+  // the issue register and a position would by then name another entry. Only valid entries not
+  // yet marked take part, so a repeated pointer can never mark an entry twice.
   logic [COL_SLOTS-1:0][DEPTH+1:0] picked_by;
 
   always_comb begin
     for (int unsigned k = 0; k < COL_SLOTS; k++) begin
       picked_by[k] = '0;
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        picked_by[k][i] = pick[k].valid && (pick[k].idx == QIDX_W'(i));
+        picked_by[k][i] = pick[k].valid && valid_q[i] && !issued[i]
+            && QIDX_W'(data_q[i].ptr) == pick[k].ptr;
       end
     end
   end
@@ -250,11 +247,11 @@ module sbm_reorder_cam
     return released;
   endfunction
 
-  logic [    DEPTH-1:0]               hit_upd;
-  logic [    DEPTH-1:0]               wait_upd;
-  logic [    DEPTH-1:0][BYPASS_W-1:0] bypass_upd;
-  logic [INSERT_LANES-1:0]            push_hit_upd;
-  logic [INSERT_LANES-1:0]            push_wait_upd;
+  logic [       DEPTH-1:0]               hit_upd;
+  logic [       DEPTH-1:0]               wait_upd;
+  logic [       DEPTH-1:0][BYPASS_W-1:0] bypass_upd;
+  logic [INSERT_LANES-1:0]               push_hit_upd;
+  logic [INSERT_LANES-1:0]               push_wait_upd;
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_update
     logic [1:0] effect;
@@ -408,26 +405,6 @@ module sbm_reorder_cam
     end
   end
 
-  // ISSUED ENTRIES
-  // The pick of the previous cycle is found again by its issued mark, so the payload path starts
-  // from flops and not from the late pick index.
-  always_comb begin
-    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-      cam_issue_valid[k] = 1'b0;
-      cam_issue_ptr[k]   = '0;
-      cam_issue_port[k]  = '0;
-      cam_issue_col[k]   = '0;
-      cam_issue_aux[k]   = '0;
-      for (int unsigned i = 0; i < DEPTH; i++) begin
-        cam_issue_valid[k] = cam_issue_valid[k] | issued_by_q[k][i];
-        cam_issue_ptr[k]   = cam_issue_ptr[k] | ({IDX_W{issued_by_q[k][i]}} & data_q[i].ptr);
-        cam_issue_port[k]  = cam_issue_port[k] | ({PORT_W{issued_by_q[k][i]}} & data_q[i].port);
-        cam_issue_col[k]   = cam_issue_col[k] | ({COL_W{issued_by_q[k][i]}} & data_q[i].col);
-        cam_issue_aux[k]   = cam_issue_aux[k] | ({AUX_W{issued_by_q[k][i]}} & data_q[i].aux);
-      end
-    end
-  end
-
   // OUTPUTS
   for (genvar i = 0; i < DEPTH; i++) begin : g_view
     assign cam_view[i] = '{
@@ -440,7 +417,8 @@ module sbm_reorder_cam
             bank: data_q[i].bank,
             row: data_q[i].row,
             col: data_q[i].col,
-            bypass: bypass_q[i]
+            bypass: bypass_q[i],
+            ptr: QIDX_W'(data_q[i].ptr)
         };
     assign cam_ptr[i] = data_q[i].ptr;
     assign cam_aux[i] = data_q[i].aux;

@@ -1,20 +1,26 @@
 // Write reorder queue with its CAM, payload, write data buffer and RAW lookup.
 module sbm_write_queue
   import sbm_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = QUEUE_DEPTH,  // queue entries
+    parameter int unsigned SLOTS = WBUF_SLOTS,  // write-buffer slots, even and odd alike
+    localparam int unsigned IDX_W = $clog2(DEPTH),
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
     input logic clk,
     input logic rst_n,
     input wr_insert_t [INSERT_LANES-1:0] wr_insert,
     input rd_insert_t [INSERT_LANES-1:0] rd_insert,
-    output raw_resp_t [INSERT_LANES-1:0] wq_raw_resp,
-    input fwd_pin_t [INSERT_LANES-1:0] rq_fwd_pin,
+    output raw_resp_t [INSERT_LANES-1:0] wq_raw_resp,  // wbuf_slot one cycle after the rest
+    input fwd_pin_t [INSERT_LANES-1:0] rq_fwd_pin,  // one cycle after rd_insert
     output wr_tag_t [COL_SLOTS-1:0] wq_wr_tag,
     input bank_ready_t [NUM_BANKS-1:0] timing_bank_ready,
     input hit_update_t [HIT_UPDATES-1:0] policy_hit_update,
-    input logic [QUEUE_DEPTH-1:0] policy_bypass_inc,
-    input q_pick_t [COL_SLOTS-1:0] sched_pick,
-    output q_view_t [QUEUE_DEPTH-1:0] wq_view,
-    output q_issue_t [COL_SLOTS-1:0] wq_issue,
+    input logic [DEPTH-1:0] policy_bypass_inc,
+    input col_issue_t [COL_SLOTS-1:0] sched_col_issue,
+    output q_view_t [DEPTH-1:0] wq_view,
+    output q_issue_t [COL_SLOTS-1:0] wq_issue,  // one cycle after sched_col_issue
     input wbuf_read_t [COL_SLOTS-1:0] sched_wbuf_read,
     output logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] wq_wbuf_data,  // one cycle after sched_wbuf_read
     output logic [COL_SLOTS-1:0][AXI_STRB_W-1:0] wq_wbuf_strb,
@@ -24,25 +30,20 @@ module sbm_write_queue
     output logic [QCOUNT_W-1:0] wq_count
 );
 
-  localparam int unsigned BANK_SLOTS = WBUF_SLOTS / 2;  // slots of one parity
-  localparam int unsigned BANK_IDX_W = WBUF_SLOT_W - 1;
+  localparam int unsigned BANK_SLOTS = SLOTS / 2;  // slots of one parity
+  localparam int unsigned BANK_IDX_W = SLOT_W - 1;
   localparam int unsigned AUX_W = 1;  // full-mask bit
   localparam int unsigned FWD_COUNT_W = QCOUNT_W;
+  localparam int unsigned BUFFER_W = AXI_STRB_W + AXI_DATA_W;  // {strobes, data}
+  localparam int unsigned READ_PORTS = COL_SLOTS + INSERT_LANES;  // issue slots, then RAW lanes
 
-  q_view_t [ QUEUE_DEPTH-1:0]             cam_view;
-  logic    [ QUEUE_DEPTH-1:0]             cam_issued;
-  logic    [ QUEUE_DEPTH-1:0]             cam_stale;
-  logic    [ QUEUE_DEPTH-1:0][QIDX_W-1:0] cam_ptr;
-  logic    [ QUEUE_DEPTH-1:0][ AUX_W-1:0] cam_aux;
-  logic    [INSERT_LANES-1:0][QIDX_W-1:0] cam_push_ptr;
-  logic    [   COL_SLOTS-1:0][QIDX_W-1:0] cam_issue_ptr;
-  logic    [   COL_SLOTS-1:0]             cam_issue_valid;
-  logic    [   COL_SLOTS-1:0][PORT_W-1:0] cam_issue_port;
-  col_t    [   COL_SLOTS-1:0]             cam_issue_col;
-  // The full-mask bit is not part of the issue payload.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic    [   COL_SLOTS-1:0][ AUX_W-1:0] cam_issue_aux;
-  /* verilator lint_on UNUSEDSIGNAL */
+  q_view_t [       DEPTH-1:0]            cam_view;
+  logic    [       DEPTH-1:0]            cam_issued;
+  logic    [       DEPTH-1:0]            cam_stale;
+  logic    [       DEPTH-1:0][IDX_W-1:0] cam_ptr;
+  logic    [       DEPTH-1:0][AUX_W-1:0] cam_aux;
+  logic    [INSERT_LANES-1:0][IDX_W-1:0] cam_push_ptr;
+  logic    [     COUNT_W-1:0]            cam_count;
 
   function automatic logic [BANK_SLOTS-1:0] lowest_bit(input logic [BANK_SLOTS-1:0] bits);
     logic [BANK_SLOTS-1:0] below;  // a set bit at this position or below, in log depth
@@ -62,12 +63,27 @@ module sbm_write_queue
     return index;
   endfunction
 
+  // At least one and at least two bits set, returned as {two, one}
+  function automatic logic [1:0] one_or_two(input logic [BANK_SLOTS-1:0] bits);
+    logic [BANK_SLOTS-1:0] one;
+    logic [BANK_SLOTS-1:0] two;
+    one = bits;
+    two = '0;
+    for (int unsigned width = BANK_SLOTS; width > 1; width = width / 2) begin
+      for (int unsigned j = 0; j < width / 2; j++) begin
+        two[j] = two[2*j] | two[2*j+1] | (one[2*j] & one[2*j+1]);
+        one[j] = one[2*j] | one[2*j+1];
+      end
+    end
+    return {two[0], one[0]};
+  endfunction
+
   // WRITE-BUFFER SLOT ALLOCATION
   // Lane 0 always takes an even slot and lane 1 an odd one, so each RAM bank sees one write
   // per cycle. The arbiter grants a lane only with credit for its parity.
   logic [1:0][BANK_SLOTS-1:0] slot_free_q;  // [parity][slot / 2]
   logic [1:0][BANK_SLOTS-1:0] alloc_onehot;
-  logic [INSERT_LANES-1:0][WBUF_SLOT_W-1:0] lane_slot;
+  logic [INSERT_LANES-1:0][SLOT_W-1:0] lane_slot;
 
   for (genvar l = 0; l < INSERT_LANES; l++) begin : g_alloc
     assign alloc_onehot[l] = lowest_bit(slot_free_q[l]);
@@ -78,11 +94,11 @@ module sbm_write_queue
   // A write is stale once a younger write to its block is queued. With writes of one block
   // issuing in queue order, the only unissued, non-stale match is the youngest one, so the RAW
   // lookup needs no priority search.
-  logic [ QUEUE_DEPTH-1:0] stale_set;
+  logic [       DEPTH-1:0] stale_set;
   logic [INSERT_LANES-1:0] lane_stale;
 
   always_comb begin
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
       stale_set[i] = 1'b0;
       for (int unsigned l = 0; l < INSERT_LANES; l++) begin
         if (wr_insert[l].valid && cam_view[i].valid && cam_view[i].bank == wr_insert[l].bank
@@ -121,116 +137,177 @@ module sbm_write_queue
     assign lane_aux[l]   = &wr_insert[l].strb;
   end
 
+  // WRITES IN THE ISSUE REGISTERS
+  logic    [COL_SLOTS-1:0] issue_write;
+  q_pick_t [COL_SLOTS-1:0] cam_pick;
+
+  for (genvar k = 0; k < COL_SLOTS; k++) begin : g_pick
+    assign issue_write[k] = sched_col_issue[k].valid && sched_col_issue[k].write;
+    assign cam_pick[k]    = '{valid: issue_write[k], ptr: sched_col_issue[k].ptr};
+    assign wq_wr_tag[k]   = '{valid: issue_write[k], tag: sched_col_issue[k].ptr};
+  end
+
   // CAM
   sbm_reorder_cam #(
-      .DEPTH          (QUEUE_DEPTH),
+      .DEPTH          (DEPTH),
       .AUX_W          (AUX_W),
       .RAW_WAIT       (1'b0),
       .TRACK_STALE    (1'b1),
       .AUX0_BLOCKS_HIT(1'b0)
   ) u_cam (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push_valid     (lane_valid),
-      .push_port      (lane_port),
-      .push_bank      (lane_bank),
-      .push_row       (lane_row),
-      .push_col       (lane_col),
-      .push_hit       (lane_hit),
-      .push_wait      ('0),
-      .push_wait_tag  ('0),
-      .push_stale     (lane_stale),
-      .push_aux       (lane_aux),
-      .cam_push_ptr   (cam_push_ptr),
-      .hit_update     (policy_hit_update),
-      .bypass_inc     (policy_bypass_inc),
-      .stale_set      (stale_set),
-      .wr_tag         ('0),
-      .pick           (sched_pick),
-      .cam_view       (cam_view),
-      .cam_issued     (cam_issued),
-      .cam_stale      (cam_stale),
-      .cam_ptr        (cam_ptr),
-      .cam_aux        (cam_aux),
-      .cam_count      (wq_count),
-      .cam_issue_valid(cam_issue_valid),
-      .cam_issue_ptr  (cam_issue_ptr),
-      .cam_issue_port (cam_issue_port),
-      .cam_issue_col  (cam_issue_col),
-      .cam_issue_aux  (cam_issue_aux),
-      .cam_pop_count  (wq_credit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (lane_valid),
+      .push_port    (lane_port),
+      .push_bank    (lane_bank),
+      .push_row     (lane_row),
+      .push_col     (lane_col),
+      .push_hit     (lane_hit),
+      .push_wait    ('0),
+      .push_wait_tag('0),
+      .push_stale   (lane_stale),
+      .push_aux     (lane_aux),
+      .cam_push_ptr (cam_push_ptr),
+      .hit_update   (policy_hit_update),
+      .bypass_inc   (policy_bypass_inc),
+      .stale_set    (stale_set),
+      .wr_tag       ('0),
+      .pick         (cam_pick),
+      .cam_view     (cam_view),
+      .cam_issued   (cam_issued),
+      .cam_stale    (cam_stale),
+      .cam_ptr      (cam_ptr),
+      .cam_aux      (cam_aux),
+      .cam_count    (cam_count),
+      .cam_pop_count(wq_credit)
   );
 
-  assign wq_view = cam_view;
-
-  // PAYLOAD
-  logic [QUEUE_DEPTH-1:0][WBUF_SLOT_W-1:0] payload_slot_q;
-
-  for (genvar p = 0; p < QUEUE_DEPTH; p++) begin : g_payload
-    always_ff @(posedge clk) begin
-      if (wr_insert[0].valid && cam_push_ptr[0] == QIDX_W'(p)) begin
-        payload_slot_q[p] <= lane_slot[0];
-      end else if (wr_insert[1].valid && cam_push_ptr[1] == QIDX_W'(p)) begin
-        payload_slot_q[p] <= lane_slot[1];
-      end
-    end
-  end
+  assign wq_view  = cam_view;
+  assign wq_count = QCOUNT_W'(cam_count);
 
   // RAW LOOKUP
+  // The slot of the youngest match is read from the payload, so it follows one cycle later.
+  logic [INSERT_LANES-1:0]             raw_read;
+  logic [INSERT_LANES-1:0][ IDX_W-1:0] raw_ptr;
+  logic [  READ_PORTS-1:0][SLOT_W-1:0] read_slot;
+
   always_comb begin
     for (int unsigned l = 0; l < INSERT_LANES; l++) begin
       wq_raw_resp[l] = '0;
-      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      raw_ptr[l]     = '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
         if (cam_view[i].valid && !cam_issued[i] && !cam_stale[i]
             && cam_view[i].bank == rd_insert[l].bank && cam_view[i].row == rd_insert[l].row
             && cam_view[i].col == rd_insert[l].col) begin
           wq_raw_resp[l].match = 1'b1;
           wq_raw_resp[l].full  = wq_raw_resp[l].full | cam_aux[i][0];
-          wq_raw_resp[l].tag   = wq_raw_resp[l].tag | cam_ptr[i];
+          raw_ptr[l]           = raw_ptr[l] | cam_ptr[i];
         end
       end
-      wq_raw_resp[l].wbuf_slot = payload_slot_q[wq_raw_resp[l].tag];
+      wq_raw_resp[l].tag = QIDX_W'(raw_ptr[l]);
+      raw_read[l] = rd_insert[l].valid && wq_raw_resp[l].match && wq_raw_resp[l].full;
+      wq_raw_resp[l].wbuf_slot = WBUF_SLOT_W'(read_slot[COL_SLOTS+l]);
     end
   end
 
-  // WRITE TAGS OF THIS CYCLE'S PICKS
-  for (genvar k = 0; k < COL_SLOTS; k++) begin : g_tag
-    assign wq_wr_tag[k].valid = sched_pick[k].valid;
-    assign wq_wr_tag[k].tag   = cam_ptr[sched_pick[k].idx];
+  // PAYLOAD
+  // The payload is the write-buffer slot, whose lowest bit is the insert lane. That bit is kept
+  // per pointer in flops and also tells which lane's copy holds the rest, because the RAM wrapper
+  // has one write port. Each read port has its own pair of copies.
+  logic [     DEPTH-1:0]            slot_parity_q;
+  logic [READ_PORTS-1:0]            read_en;
+  logic [READ_PORTS-1:0][IDX_W-1:0] read_ptr;
+  logic [READ_PORTS-1:0]            read_parity_sel_q;
+
+  for (genvar k = 0; k < COL_SLOTS; k++) begin : g_issue_port
+    assign read_en[k]  = issue_write[k];
+    assign read_ptr[k] = sched_col_issue[k].ptr[IDX_W-1:0];
+  end
+
+  for (genvar l = 0; l < INSERT_LANES; l++) begin : g_raw_port
+    assign read_en[COL_SLOTS+l]  = raw_read[l];
+    assign read_ptr[COL_SLOTS+l] = raw_ptr[l];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_parity_q     <= '0;
+      read_parity_sel_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+        if (wr_insert[l].valid) slot_parity_q[cam_push_ptr[l]] <= 1'(l);
+      end
+      for (int unsigned r = 0; r < READ_PORTS; r++) begin
+        if (read_en[r]) read_parity_sel_q[r] <= slot_parity_q[read_ptr[r]];
+      end
+    end
+  end
+
+  for (genvar r = 0; r < READ_PORTS; r++) begin : g_read_port
+    logic [INSERT_LANES-1:0][BANK_IDX_W-1:0] copy_data;
+
+    for (genvar l = 0; l < INSERT_LANES; l++) begin : g_copy
+      sbm_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(BANK_IDX_W)
+      ) u_payload (
+          .clk    (clk),
+          .wr_en  (wr_insert[l].valid),
+          .wr_addr(cam_push_ptr[l]),
+          .wr_data(lane_slot[l][SLOT_W-1:1]),
+          .rd_en  (read_en[r]),
+          .rd_addr(read_ptr[r]),
+          .rd_data(copy_data[l])
+      );
+    end
+
+    assign read_slot[r] = {copy_data[read_parity_sel_q[r]], read_parity_sel_q[r]};
   end
 
   // ISSUE
+  logic [COL_SLOTS-1:0]             issue_valid_q;
+  logic [COL_SLOTS-1:0][PORT_W-1:0] issue_port_q;
+  col_t [COL_SLOTS-1:0]             issue_col_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= '0;
+    end else begin
+      issue_valid_q <= issue_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      if (issue_write[k]) begin
+        issue_port_q[k] <= sched_col_issue[k].port;
+        issue_col_q[k]  <= sched_col_issue[k].col;
+      end
+    end
+  end
+
   for (genvar k = 0; k < COL_SLOTS; k++) begin : g_issue
     assign wq_issue[k] = '{
-            valid: cam_issue_valid[k],
+            valid: issue_valid_q[k],
             fwd: 1'b0,
-            port: cam_issue_port[k],
-            col: cam_issue_col[k],
+            port: issue_port_q[k],
+            col: issue_col_q[k],
             slot: '0,
-            wbuf_slot: payload_slot_q[cam_issue_ptr[k]]
+            wbuf_slot: WBUF_SLOT_W'(read_slot[k])
         };
   end
 
   // PENDING FORWARDS AND SLOT RELEASE
-  // Forward pins are registered first and counted one cycle later. A pinned slot cannot be
-  // released before then, because its write is still unissued when the pin is raised.
-  fwd_pin_t [INSERT_LANES-1:0] fwd_pin_q;
+  // A pin arrives one cycle after the read's insert, with the slot read by the RAW lookup. Its
+  // write was unissued in the view of the insert cycle, so the earliest data read of the slot is
+  // in the cycle the pin arrives, when the count below already includes it.
+  logic [SLOTS-1:0][FWD_COUNT_W-1:0] fwd_count_q;
+  logic [SLOTS-1:0]                  released_q;  // data sent, waiting for forwards
+  logic [SLOTS-1:0][FWD_COUNT_W-1:0] fwd_count_next;
+  logic [SLOTS-1:0]                  released_next;
+  logic [SLOTS-1:0]                  slot_freed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_pin_q <= '0;
-    end else begin
-      fwd_pin_q <= rq_fwd_pin;
-    end
-  end
-
-  logic [WBUF_SLOTS-1:0][FWD_COUNT_W-1:0] fwd_count_q;
-  logic [WBUF_SLOTS-1:0]                  released_q;  // data sent, waiting for forwards
-  logic [WBUF_SLOTS-1:0][FWD_COUNT_W-1:0] fwd_count_next;
-  logic [WBUF_SLOTS-1:0]                  released_next;
-  logic [WBUF_SLOTS-1:0]                  slot_freed;
-
-  for (genvar s = 0; s < WBUF_SLOTS; s++) begin : g_slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic [1:0] pins;
     logic [1:0] forwards;
     logic       send;
@@ -240,7 +317,7 @@ module sbm_write_queue
       forwards = '0;
       send     = 1'b0;
       for (int unsigned l = 0; l < INSERT_LANES; l++) begin
-        pins = pins + {1'b0, fwd_pin_q[l].valid && fwd_pin_q[l].slot == WBUF_SLOT_W'(s)};
+        pins = pins + {1'b0, rq_fwd_pin[l].valid && rq_fwd_pin[l].slot == WBUF_SLOT_W'(s)};
       end
       for (int unsigned k = 0; k < COL_SLOTS; k++) begin
         if (sched_wbuf_read[k].valid && sched_wbuf_read[k].slot == WBUF_SLOT_W'(s)) begin
@@ -260,8 +337,8 @@ module sbm_write_queue
         || (forwards == 2'd1 && pinned == FWD_COUNT_W'(1))
         || (forwards == 2'd2 && pinned == FWD_COUNT_W'(2));
     assign fwd_count_next[s] = pinned - FWD_COUNT_W'(forwards);
-    assign slot_freed[s]     = (send || released_q[s]) && drained;
-    assign released_next[s]  = (send || released_q[s]) && !slot_freed[s];
+    assign slot_freed[s] = (send || released_q[s]) && drained;
+    assign released_next[s] = (send || released_q[s]) && !slot_freed[s];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -299,9 +376,10 @@ module sbm_write_queue
   logic [1:0] freed_one;
   logic [1:0] freed_two;
 
+  // The two tests are reduced in a tree of pairs, because a priority chain over the slots does
+  // not fit behind the late read slots.
   for (genvar b = 0; b < 2; b++) begin : g_credit
-    assign freed_one[b] = |freed_by_parity[b];
-    assign freed_two[b] = |(freed_by_parity[b] & ~lowest_bit(freed_by_parity[b]));
+    assign {freed_two[b], freed_one[b]} = one_or_two(freed_by_parity[b]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -315,48 +393,36 @@ module sbm_write_queue
   end
 
   // WRITE DATA BUFFER
-  // Two copies, one per column slot, of an even and an odd bank.
-  logic [ COL_SLOTS-1:0]                                 read_parity_q;
-  logic [ COL_SLOTS-1:0][           1:0][AXI_DATA_W-1:0] bank_rd_data;
-  logic [WBUF_SLOTS-1:0][AXI_STRB_W-1:0]                 strb_q;
+  // Two copies, one per column slot, of an even and an odd bank. The strobes share the word.
+  logic [COL_SLOTS-1:0]                    read_bank_q;
+  logic [COL_SLOTS-1:0][1:0][BUFFER_W-1:0] bank_rd_data;
 
   for (genvar k = 0; k < COL_SLOTS; k++) begin : g_copy
     for (genvar b = 0; b < 2; b++) begin : g_bank
       sbm_ram_1r1w #(
           .DEPTH(BANK_SLOTS),
-          .WIDTH(AXI_DATA_W)
+          .WIDTH(BUFFER_W)
       ) u_ram (
           .clk    (clk),
           .wr_en  (wr_insert[b].valid),
-          .wr_addr(lane_slot[b][WBUF_SLOT_W-1:1]),
-          .wr_data(wr_insert[b].data),
+          .wr_addr(lane_slot[b][SLOT_W-1:1]),
+          .wr_data({wr_insert[b].strb, wr_insert[b].data}),
           .rd_en  (sched_wbuf_read[k].valid && sched_wbuf_read[k].slot[0] == 1'(b)),
-          .rd_addr(sched_wbuf_read[k].slot[WBUF_SLOT_W-1:1]),
+          .rd_addr(sched_wbuf_read[k].slot[SLOT_W-1:1]),
           .rd_data(bank_rd_data[k][b])
       );
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        read_parity_q[k] <= 1'b0;
+        read_bank_q[k] <= 1'b0;
       end else if (sched_wbuf_read[k].valid) begin
-        read_parity_q[k] <= sched_wbuf_read[k].slot[0];
+        read_bank_q[k] <= sched_wbuf_read[k].slot[0];
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (sched_wbuf_read[k].valid) wq_wbuf_strb[k] <= strb_q[sched_wbuf_read[k].slot];
-    end
-
-    assign wq_wbuf_data[k] = bank_rd_data[k][read_parity_q[k]];
-  end
-
-  for (genvar l = 0; l < INSERT_LANES; l++) begin : g_strb
-    for (genvar j = 0; j < BANK_SLOTS; j++) begin : g_entry
-      always_ff @(posedge clk) begin
-        if (wr_insert[l].valid && alloc_onehot[l][j]) strb_q[2*j+l] <= wr_insert[l].strb;
-      end
-    end
+    assign wq_wbuf_data[k] = bank_rd_data[k][read_bank_q[k]][AXI_DATA_W-1:0];
+    assign wq_wbuf_strb[k] = bank_rd_data[k][read_bank_q[k]][BUFFER_W-1:AXI_DATA_W];
   end
 
 endmodule

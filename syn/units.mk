@@ -1,9 +1,9 @@
 # LAYOUT UNITS
 # Every unit under 40,000 cells after synthesis. The return buffer is laid out as one of its two
-# identical pseudo-channel halves. The write queue, engine and top level are larger and have no
-# size parameter, so they are timed only by the top-level synthesis.
+# identical pseudo-channel halves, and the write queue at half its depths. The engine and top
+# level are larger and have no size parameter, so they are timed only by the top-level synthesis.
 PNR_UNITS ?= sbm_addr_map sbm_refresh sbm_init_power sbm_dfi_mux sbm_bank_timing sbm_regs \
-             port_arb_read port_arb_write sbm_axi_port write_cam sbm_scheduler \
+             port_arb_read port_arb_write sbm_axi_port write_queue sbm_scheduler \
              sbm_read_queue sbm_page_policy sbm_read_return_pc
 
 # The port arbiters take the payload widths of the top level, which are $bits(rd_access_t) and
@@ -13,10 +13,10 @@ PNR_PARAMS_port_arb_read := PAYLOAD_W=36 IS_WRITE=0
 PNR_MODULE_port_arb_write := sbm_port_arb
 PNR_PARAMS_port_arb_write := PAYLOAD_W=318 IS_WRITE=1
 
-# The CAM of the write queue, whose queue is too large to lay out. The read queue is laid out
-# whole with its own CAM.
-PNR_MODULE_write_cam := sbm_reorder_cam
-PNR_PARAMS_write_cam := TRACK_STALE=1
+# The write queue with 32 entries and 64 write-buffer slots, about 24,000 cells. At its full
+# depths of 64 and 128 it is about 50,000.
+PNR_MODULE_write_queue := sbm_write_queue
+PNR_PARAMS_write_queue := DEPTH=32 SLOTS=64
 
 # The DFI mux registers about 2,300 port bits with no logic in between, so hold repair adds
 # more buffers than the unit has cells. It gets a sparser floorplan, because at the shared
@@ -31,6 +31,6 @@ PNR_PAYLOAD_port_arb_read := arb_lane_payload
 PNR_PAYLOAD_port_arb_write := arb_lane_payload
 PNR_PAYLOAD_sbm_dfi_mux := dfi_wrdata dfi_wrdata_mask mux_rddata
 PNR_PAYLOAD_sbm_regs := apb_prdata
-PNR_PAYLOAD_write_cam := cam_view cam_ptr cam_aux
+PNR_PAYLOAD_write_queue := wq_view wq_issue wq_raw_resp wq_wbuf_data wq_wbuf_strb
 PNR_PAYLOAD_sbm_read_queue := rq_view rq_issue
 PNR_PAYLOAD_sbm_read_return_pc := ram_wr_slot ram_wr_data

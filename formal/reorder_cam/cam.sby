@@ -1,16 +1,20 @@
 [tasks]
 prove
 bmc
+reach
 
 [options]
 prove: mode prove
 prove: depth 4
 bmc: mode bmc
 bmc: depth 24
+reach: mode cover
+reach: depth 12
 
 [engines]
 prove: abc pdr
 bmc: smtbmc yices
+reach: smtbmc yices
 
 [script]
 read_slang -DFORMAL sbm_pkg.sv sbm_reorder_cam.sv sbm_reorder_cam_formal.sv --top sbm_reorder_cam_formal

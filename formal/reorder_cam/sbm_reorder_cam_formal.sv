@@ -19,7 +19,10 @@ module sbm_reorder_cam_formal
     input logic        [             3:0]             bypass_inc,
     input logic        [             3:0]             stale_set,
     input wr_tag_t     [   COL_SLOTS-1:0]             wr_tag,
-    input q_pick_t     [   COL_SLOTS-1:0]             pick,
+
+    // search of this cycle, by position, for the issue registers of the next
+    input logic [COL_SLOTS-1:0]      search_valid,
+    input logic [COL_SLOTS-1:0][1:0] search_position,
 
     // choice of the two tracked entries
     input logic track_older,
@@ -33,19 +36,35 @@ module sbm_reorder_cam_formal
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned AUX_W = 2;
 
-  logic    [INSERT_LANES-1:0][ IDX_W-1:0] cam_push_ptr;
-  q_view_t [       DEPTH-1:0]             cam_view;
-  logic    [       DEPTH-1:0]             cam_issued;
-  logic    [       DEPTH-1:0]             cam_stale;
-  logic    [       DEPTH-1:0][ IDX_W-1:0] cam_ptr;
-  logic    [       DEPTH-1:0][ AUX_W-1:0] cam_aux;
-  logic    [     COUNT_W-1:0]             cam_count;
-  logic    [   COL_SLOTS-1:0]             cam_issue_valid;
-  logic    [   COL_SLOTS-1:0][ IDX_W-1:0] cam_issue_ptr;
-  logic    [   COL_SLOTS-1:0][PORT_W-1:0] cam_issue_port;
-  col_t    [   COL_SLOTS-1:0]             cam_issue_col;
-  logic    [   COL_SLOTS-1:0][ AUX_W-1:0] cam_issue_aux;
-  logic    [             1:0]             cam_pop_count;
+  logic    [INSERT_LANES-1:0][IDX_W-1:0] cam_push_ptr;
+  q_view_t [       DEPTH-1:0]            cam_view;
+  logic    [       DEPTH-1:0]            cam_issued;
+  logic    [       DEPTH-1:0]            cam_stale;
+  logic    [       DEPTH-1:0][IDX_W-1:0] cam_ptr;
+  logic    [       DEPTH-1:0][AUX_W-1:0] cam_aux;
+  logic    [     COUNT_W-1:0]            cam_count;
+  logic    [             1:0]            cam_pop_count;
+
+  // ISSUE REGISTERS
+  // The search names entries by position in this cycle's view, and the issue registers name
+  // them by pointer in the next cycle, after the entries marked now have popped.
+  q_pick_t [   COL_SLOTS-1:0]            pick;
+  q_pick_t [   COL_SLOTS-1:0]            pick_q;  // issue registers of the previous cycle
+  logic    [   COL_SLOTS-1:0][      1:0] pick_searched_at;  // position at the search
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick   <= '0;
+      pick_q <= '0;
+    end else begin
+      for (int k = 0; k < COL_SLOTS; k++) begin
+        pick[k].valid <= search_valid[k];
+        pick[k].ptr <= QIDX_W'(cam_ptr[search_position[k]]);
+        pick_searched_at[k] <= search_position[k];
+      end
+      pick_q <= pick;
+    end
+  end
 
   sbm_reorder_cam #(
       .DEPTH          (DEPTH),
@@ -54,36 +73,31 @@ module sbm_reorder_cam_formal
       .TRACK_STALE    (1'b1),
       .AUX0_BLOCKS_HIT(1'b1)
   ) u_cam (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push_valid     (push_valid),
-      .push_port      (push_port),
-      .push_bank      (push_bank),
-      .push_row       (push_row),
-      .push_col       (push_col),
-      .push_hit       (push_hit),
-      .push_wait      (push_wait),
-      .push_wait_tag  (push_wait_tag),
-      .push_stale     (push_stale),
-      .push_aux       (push_aux),
-      .cam_push_ptr   (cam_push_ptr),
-      .hit_update     (hit_update),
-      .bypass_inc     (bypass_inc),
-      .stale_set      (stale_set),
-      .wr_tag         (wr_tag),
-      .pick           (pick),
-      .cam_view       (cam_view),
-      .cam_issued     (cam_issued),
-      .cam_stale      (cam_stale),
-      .cam_ptr        (cam_ptr),
-      .cam_aux        (cam_aux),
-      .cam_count      (cam_count),
-      .cam_issue_valid(cam_issue_valid),
-      .cam_issue_ptr  (cam_issue_ptr),
-      .cam_issue_port (cam_issue_port),
-      .cam_issue_col  (cam_issue_col),
-      .cam_issue_aux  (cam_issue_aux),
-      .cam_pop_count  (cam_pop_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (push_valid),
+      .push_port    (push_port),
+      .push_bank    (push_bank),
+      .push_row     (push_row),
+      .push_col     (push_col),
+      .push_hit     (push_hit),
+      .push_wait    (push_wait),
+      .push_wait_tag(push_wait_tag),
+      .push_stale   (push_stale),
+      .push_aux     (push_aux),
+      .cam_push_ptr (cam_push_ptr),
+      .hit_update   (hit_update),
+      .bypass_inc   (bypass_inc),
+      .stale_set    (stale_set),
+      .wr_tag       (wr_tag),
+      .pick         (pick),
+      .cam_view     (cam_view),
+      .cam_issued   (cam_issued),
+      .cam_stale    (cam_stale),
+      .cam_ptr      (cam_ptr),
+      .cam_aux      (cam_aux),
+      .cam_count    (cam_count),
+      .cam_pop_count(cam_pop_count)
   );
 
   // ENVIRONMENT
@@ -95,10 +109,14 @@ module sbm_reorder_cam_formal
     if (!started_q) assume (!rst_n);
     assume (32'(push_valid[0]) + 32'(push_valid[1]) + 32'(cam_count) <= DEPTH);
     for (int k = 0; k < COL_SLOTS; k++) begin
-      if (pick[k].valid)
-        assume (32'(pick[k].idx) < DEPTH && cam_view[pick[k].idx[IDX_W-1:0]].ready);
+      if (search_valid[k]) begin
+        assume (cam_view[search_position[k]].ready);
+        for (int j = 0; j < COL_SLOTS; j++) begin
+          if (pick[j].valid) assume (cam_view[search_position[k]].ptr != pick[j].ptr);
+        end
+      end
     end
-    if (pick[0].valid && pick[1].valid) assume (pick[0].idx != pick[1].idx);
+    if (search_valid[0] && search_valid[1]) assume (search_position[0] != search_position[1]);
   end
 
   // ENTRY INVARIANTS
@@ -137,6 +155,52 @@ module sbm_reorder_cam_formal
         assert ((u_cam.issued_by_q[k] & (u_cam.issued_by_q[k] - DEPTH'(1))) == '0);
       end
       assert (u_cam.ready_q == (valid & ~cam_issued & ~u_cam.wait_q));
+    end
+  end
+
+  // PICKS BY POINTER
+  // Every issue register names exactly one valid entry that is not yet marked, and that entry is
+  // ready. The entry marked one cycle later holds the pointer of its pick.
+  int                               pick_match_count [COL_SLOTS];
+  int                               pick_position    [COL_SLOTS];
+  logic [COL_SLOTS-1:0]             pick_match_ready;
+  logic [COL_SLOTS-1:0][QIDX_W-1:0] marked_ptr;
+
+  always_comb begin
+    for (int k = 0; k < COL_SLOTS; k++) begin
+      pick_match_count[k] = 0;
+      pick_position[k] = 0;
+      pick_match_ready[k] = 1'b1;
+      marked_ptr[k] = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (valid[i] && !cam_issued[i] && QIDX_W'(cam_ptr[i]) == pick[k].ptr) begin
+          pick_match_count[k]++;
+          pick_position[k] = i;
+          if (!cam_view[i].ready) pick_match_ready[k] = 1'b0;
+        end
+        if (u_cam.issued_by_q[k][i]) marked_ptr[k] = marked_ptr[k] | QIDX_W'(cam_ptr[i]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int k = 0; k < COL_SLOTS; k++) begin
+        if (pick[k].valid) assert (pick_match_count[k] == 1 && pick_match_ready[k]);
+        assert ((u_cam.issued_by_q[k] != '0) == pick_q[k].valid);
+        if (pick_q[k].valid) assert (marked_ptr[k] == pick_q[k].ptr);
+      end
+      if (pick[0].valid && pick[1].valid) assert (pick[0].ptr != pick[1].ptr);
+    end
+  end
+
+  // Issue registers whose entries moved down between search and issue: both slots at once, and
+  // one slot in two cycles running
+  always_comb begin
+    if (rst_n && started_q) begin
+      cover (pick[0].valid && pick[1].valid && pick_position[0] != 32'(pick_searched_at[0])
+             && pick_position[1] != 32'(pick_searched_at[1]));
+      cover (pick_q[0].valid && pick[0].valid && pick_position[0] != 32'(pick_searched_at[0]));
     end
   end
 

@@ -165,17 +165,41 @@ module sbm_reorder_cam_chk
   else $error("reorder CAM: push with no free pointer");
 
   // PICKS AND POPS
+  // A pick is an issue register and names its entry by payload pointer. Exactly one valid entry
+  // that is not yet marked must hold it, and that entry must be ready.
+  logic [COL_SLOTS-1:0][DEPTH-1:0] pick_match;
+
+  always_comb begin
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        pick_match[k][i] = valid_q[i] && !issued[i] && QIDX_W'(cam_ptr[i]) == pick[k].ptr;
+      end
+    end
+  end
+
   for (genvar k = 0; k < COL_SLOTS; k++) begin : g_pick
+    a_pick_one_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) pick[k].valid |-> $onehot(pick_match[k]))
+    else
+      $error(
+          "reorder CAM: pick %0d names pointer %0d, held by %0d unmarked entries",
+          k,
+          pick[k].ptr,
+          $countones(
+              pick_match[k]
+          )
+      );
+
     a_pick_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pick[k].valid |-> 32'(pick[k].idx) < DEPTH && ready_q[pick[k].idx])
-    else $error("reorder CAM: pick %0d of entry %0d, which is not ready", k, pick[k].idx);
+        pick[k].valid |-> (pick_match[k] & ~ready_q) == '0)
+    else $error("reorder CAM: pick %0d of pointer %0d, whose entry is not ready", k, pick[k].ptr);
   end
 
   a_pick_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(pick[0].valid && pick[1].valid && pick[0].idx == pick[1].idx))
-  else $error("reorder CAM: both picks take entry %0d", pick[0].idx);
+      !(pick[0].valid && pick[1].valid && pick[0].ptr == pick[1].ptr))
+  else $error("reorder CAM: both picks name pointer %0d", pick[0].ptr);
 
   a_ready_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -188,7 +212,28 @@ module sbm_reorder_cam_chk
   else $error("reorder CAM: %0d issued entries, %0d popped", issued_count, cam_pop_count);
 
   // ISSUED MARKS PER SLOT
+  // The entries pop between the search and the issue register, so a mark that landed by position
+  // would sit on a neighbour. The marked entry must hold the pointer of its pick.
+  q_pick_t [COL_SLOTS-1:0] pick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_q <= '0;
+    end else begin
+      pick_q <= pick;
+    end
+  end
+
   for (genvar k = 0; k < COL_SLOTS; k++) begin : g_issued_slot
+    logic [IDX_W-1:0] marked_ptr;
+
+    always_comb begin
+      marked_ptr = '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (issued_by_q[k][i]) marked_ptr = marked_ptr | cam_ptr[i];
+      end
+    end
+
     a_issued_valid :
     assert property (@(posedge clk) disable iff (!rst_n) (issued_by_q[k] & ~valid_q) == '0)
     else $error("reorder CAM: slot %0d marks an empty entry issued", k);
@@ -196,6 +241,22 @@ module sbm_reorder_cam_chk
     a_issued_one_per_slot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issued_by_q[k]))
     else $error("reorder CAM: slot %0d marks more than one entry issued", k);
+
+    a_mark_follows_pick :
+    assert property (@(posedge clk) disable iff (!rst_n) (issued_by_q[k] != '0) == pick_q[k].valid)
+    else
+      $error(
+          "reorder CAM: slot %0d mark %0d, pick of the previous cycle %0d",
+          k,
+          issued_by_q[k] != '0,
+          pick_q[k].valid
+      );
+
+    a_mark_pointer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pick_q[k].valid |-> QIDX_W'(marked_ptr) == pick_q[k].ptr)
+    else
+      $error("reorder CAM: slot %0d marked pointer %0d, picked %0d", k, marked_ptr, pick_q[k].ptr);
   end
 
   a_issued_slots_apart :
@@ -226,6 +287,9 @@ module sbm_reorder_cam_chk
   for (genvar i = 0; i < DEPTH; i++) begin : g_view
     a_view_valid :
     assert property (@(posedge clk) disable iff (!rst_n) cam_view[i].valid == valid_q[i]);
+
+    a_view_ptr :
+    assert property (@(posedge clk) disable iff (!rst_n) cam_view[i].ptr == QIDX_W'(cam_ptr[i]));
   end
 
 endmodule

@@ -4,48 +4,61 @@
 module sbm_write_queue_chk
   import sbm_pkg::*;
 #(
-    localparam int unsigned BANK_SLOTS = WBUF_SLOTS / 2
+    parameter  int unsigned DEPTH      = QUEUE_DEPTH,
+    parameter  int unsigned SLOTS      = WBUF_SLOTS,
+    localparam int unsigned IDX_W      = $clog2(DEPTH),
+    localparam int unsigned SLOT_W     = $clog2(SLOTS),
+    localparam int unsigned BANK_SLOTS = SLOTS / 2
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input wr_insert_t [INSERT_LANES-1:0]                  wr_insert,
-    input rd_insert_t [INSERT_LANES-1:0]                  rd_insert,
-    input raw_resp_t  [INSERT_LANES-1:0]                  wq_raw_resp,
-    input fwd_pin_t   [INSERT_LANES-1:0]                  rq_fwd_pin,
-    input fwd_pin_t   [INSERT_LANES-1:0]                  fwd_pin_q,
-    input q_pick_t    [   COL_SLOTS-1:0]                  sched_pick,
-    input q_view_t    [ QUEUE_DEPTH-1:0]                  wq_view,
-    input logic       [ QUEUE_DEPTH-1:0]                  cam_issued,
-    input logic       [ QUEUE_DEPTH-1:0][     QIDX_W-1:0] cam_ptr,
-    input logic       [ QUEUE_DEPTH-1:0][            0:0] cam_aux,
-    input q_issue_t   [   COL_SLOTS-1:0]                  wq_issue,
-    input wbuf_read_t [   COL_SLOTS-1:0]                  sched_wbuf_read,
-    input logic       [INSERT_LANES-1:0][WBUF_SLOT_W-1:0] lane_slot,
-    input logic       [             1:0][ BANK_SLOTS-1:0] slot_free_q,
-    input logic       [  WBUF_SLOTS-1:0]                  released_q,
-    input logic       [  WBUF_SLOTS-1:0][   QCOUNT_W-1:0] fwd_count_q,
-    input logic       [ QUEUE_DEPTH-1:0][WBUF_SLOT_W-1:0] payload_slot_q,
-    input logic       [             1:0]                  wq_wbuf_even_credit,
-    input logic       [             1:0]                  wq_wbuf_odd_credit
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input wr_insert_t [INSERT_LANES-1:0]                 wr_insert,
+    input rd_insert_t [INSERT_LANES-1:0]                 rd_insert,
+    input raw_resp_t  [INSERT_LANES-1:0]                 wq_raw_resp,
+    input fwd_pin_t   [INSERT_LANES-1:0]                 rq_fwd_pin,
+    input col_issue_t [   COL_SLOTS-1:0]                 sched_col_issue,
+    input q_view_t    [       DEPTH-1:0]                 wq_view,
+    input logic       [       DEPTH-1:0]                 cam_issued,
+    input logic       [       DEPTH-1:0][     IDX_W-1:0] cam_ptr,
+    input logic       [       DEPTH-1:0][           0:0] cam_aux,
+    input logic       [INSERT_LANES-1:0][     IDX_W-1:0] cam_push_ptr,
+    input q_issue_t   [   COL_SLOTS-1:0]                 wq_issue,
+    input wbuf_read_t [   COL_SLOTS-1:0]                 sched_wbuf_read,
+    input logic       [INSERT_LANES-1:0][    SLOT_W-1:0] lane_slot,
+    input logic       [             1:0][BANK_SLOTS-1:0] slot_free_q,
+    input logic       [       SLOTS-1:0]                 released_q,
+    input logic       [       SLOTS-1:0][  QCOUNT_W-1:0] fwd_count_q,
+    input logic       [             1:0]                 wq_wbuf_even_credit,
+    input logic       [             1:0]                 wq_wbuf_odd_credit
 );
 
-  logic [QUEUE_DEPTH-1:0][BANK_W+ROW_W+COL_W-1:0] block;
+  logic [DEPTH-1:0][BANK_W+ROW_W+COL_W-1:0] block;
 
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_block
+  for (genvar i = 0; i < DEPTH; i++) begin : g_block
     assign block[i] = {wq_view[i].bank, wq_view[i].row, wq_view[i].col};
+  end
+
+  // SLOT OF EACH POINTER, RECORDED AT INSERT
+  logic [DEPTH-1:0][SLOT_W-1:0] shadow_slot_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+      if (rst_n && wr_insert[l].valid) shadow_slot_q[cam_push_ptr[l]] <= lane_slot[l];
+    end
   end
 
   // SLOT OWNERSHIP
   // Each write-buffer slot is exactly one of: free, held by a queued write, issued and waiting
   // for its data read, or sent and waiting for pending forwards.
-  logic        [WBUF_SLOTS-1:0] in_flight_q;
-  logic        [WBUF_SLOTS-1:0] free_slots;
-  logic        [WBUF_SLOTS-1:0] queued_slots;
-  logic        [WBUF_SLOTS-1:0] unissued_slots;
-  logic        [WBUF_SLOTS-1:0] sent_slots;
-  logic        [WBUF_SLOTS-1:0] owner_error;
-  int unsigned                  freed_even;
-  int unsigned                  freed_odd;
+  logic        [SLOTS-1:0] in_flight_q;
+  logic        [SLOTS-1:0] free_slots;
+  logic        [SLOTS-1:0] queued_slots;
+  logic        [SLOTS-1:0] unissued_slots;
+  logic        [SLOTS-1:0] unissued_slots_q;
+  logic        [SLOTS-1:0] sent_slots;
+  logic        [SLOTS-1:0] owner_error;
+  int unsigned             freed_even;
+  int unsigned             freed_odd;
 
   always_comb begin
     queued_slots   = '0;
@@ -55,18 +68,18 @@ module sbm_write_queue_chk
       free_slots[2*j]   = slot_free_q[0][j];
       free_slots[2*j+1] = slot_free_q[1][j];
     end
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
       if (wq_view[i].valid) begin
-        queued_slots[payload_slot_q[cam_ptr[i]]] = 1'b1;
-        if (!cam_issued[i]) unissued_slots[payload_slot_q[cam_ptr[i]]] = 1'b1;
+        queued_slots[shadow_slot_q[cam_ptr[i]]] = 1'b1;
+        if (!cam_issued[i]) unissued_slots[shadow_slot_q[cam_ptr[i]]] = 1'b1;
       end
     end
     for (int unsigned k = 0; k < COL_SLOTS; k++) begin
       if (sched_wbuf_read[k].valid && !sched_wbuf_read[k].forward) begin
-        sent_slots[sched_wbuf_read[k].slot] = 1'b1;
+        sent_slots[sched_wbuf_read[k].slot[SLOT_W-1:0]] = 1'b1;
       end
     end
-    for (int unsigned s = 0; s < WBUF_SLOTS; s++) begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
       owner_error[s] = (32'(free_slots[s]) + 32'(queued_slots[s]) + 32'(in_flight_q[s])
                         + 32'(released_q[s])) != 1;
     end
@@ -74,13 +87,15 @@ module sbm_write_queue_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight_q <= '0;
+      in_flight_q      <= '0;
+      unissued_slots_q <= '0;
     end else begin
-      automatic logic [WBUF_SLOTS-1:0] issued_slots = '0;
+      automatic logic [SLOTS-1:0] issued_slots = '0;
       for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-        if (wq_issue[k].valid) issued_slots[wq_issue[k].wbuf_slot] = 1'b1;
+        if (wq_issue[k].valid) issued_slots[wq_issue[k].wbuf_slot[SLOT_W-1:0]] = 1'b1;
       end
-      in_flight_q <= (in_flight_q | issued_slots) & ~sent_slots;
+      in_flight_q      <= (in_flight_q | issued_slots) & ~sent_slots;
+      unissued_slots_q <= unissued_slots;
     end
   end
 
@@ -92,8 +107,9 @@ module sbm_write_queue_chk
     a_send_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
         sched_wbuf_read[k].valid && !sched_wbuf_read[k].forward |->
-        in_flight_q[sched_wbuf_read[k].slot] || (queued_slots[sched_wbuf_read[k].slot]
-        && !unissued_slots[sched_wbuf_read[k].slot]))
+        in_flight_q[sched_wbuf_read[k].slot[SLOT_W-1:0]]
+        || (queued_slots[sched_wbuf_read[k].slot[SLOT_W-1:0]]
+        && !unissued_slots[sched_wbuf_read[k].slot[SLOT_W-1:0]]))
     else
       $error(
           "write queue: data read of slot %0d, which has no issued write", sched_wbuf_read[k].slot
@@ -102,9 +118,9 @@ module sbm_write_queue_chk
     a_forward_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         sched_wbuf_read[k].valid && sched_wbuf_read[k].forward |->
-        fwd_count_q[sched_wbuf_read[k].slot] != '0 || (fwd_pin_q[0].valid
-        && fwd_pin_q[0].slot == sched_wbuf_read[k].slot) || (fwd_pin_q[1].valid
-        && fwd_pin_q[1].slot == sched_wbuf_read[k].slot))
+        fwd_count_q[sched_wbuf_read[k].slot[SLOT_W-1:0]] != '0 || (rq_fwd_pin[0].valid
+        && rq_fwd_pin[0].slot == sched_wbuf_read[k].slot) || (rq_fwd_pin[1].valid
+        && rq_fwd_pin[1].slot == sched_wbuf_read[k].slot))
     else
       $error(
           "write queue: forward read of slot %0d with no pending forward", sched_wbuf_read[k].slot
@@ -118,12 +134,14 @@ module sbm_write_queue_chk
         wr_insert[l].valid |-> lane_slot[l][0] == 1'(l) && slot_free_q[l] != '0)
     else $error("write queue: lane %0d insert with no free slot of its parity", l);
 
+    // The pin arrives one cycle after the lookup, whose write was unissued then.
     a_pin_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rq_fwd_pin[l].valid |-> unissued_slots[rq_fwd_pin[l].slot])
+        rq_fwd_pin[l].valid |-> unissued_slots_q[rq_fwd_pin[l].slot[SLOT_W-1:0]]
+        && queued_slots[rq_fwd_pin[l].slot[SLOT_W-1:0]])
     else
       $error(
-          "write queue: forward pin on slot %0d, which no unissued write holds", rq_fwd_pin[l].slot
+          "write queue: forward pin on slot %0d, which no unissued write held", rq_fwd_pin[l].slot
       );
   end
 
@@ -153,24 +171,37 @@ module sbm_write_queue_chk
   else $error("write queue: slot credits disagree with the free lists");
 
   // WAW ORDER
-  // A write may issue only when no older write to its block is still unissued.
-  logic [COL_SLOTS-1:0] waw_error;
+  // A write may issue only when no older write to its block is still unissued. The write in an
+  // issue register is found in the view by its pointer.
+  logic [COL_SLOTS-1:0]            waw_error;
+  logic [COL_SLOTS-1:0][DEPTH-1:0] issue_match;
+  logic [COL_SLOTS-1:0]            issue_write;
 
   always_comb begin
     for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-      waw_error[k] = 1'b0;
-      if (sched_pick[k].valid) begin
-        for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-          if (i < 32'(sched_pick[k].idx) && wq_view[i].valid && !cam_issued[i]
-              && block[i] == block[sched_pick[k].idx]) begin
-            waw_error[k] = 1'b1;
+      issue_write[k] = sched_col_issue[k].valid && sched_col_issue[k].write;
+      waw_error[k]   = 1'b0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        issue_match[k][i] = wq_view[i].valid && !cam_issued[i]
+            && wq_view[i].ptr == sched_col_issue[k].ptr;
+      end
+      if (issue_write[k]) begin
+        for (int unsigned p = 0; p < DEPTH; p++) begin
+          if (issue_match[k][p]) begin
+            for (int unsigned i = 0; i < p; i++) begin
+              if (wq_view[i].valid && !cam_issued[i] && block[i] == block[p]) waw_error[k] = 1'b1;
+            end
           end
         end
       end
     end
-    if (sched_pick[0].valid && sched_pick[1].valid
-        && block[sched_pick[0].idx] == block[sched_pick[1].idx]) begin
-      waw_error[1] = 1'b1;
+    for (int unsigned p = 0; p < DEPTH; p++) begin
+      for (int unsigned q = 0; q < DEPTH; q++) begin
+        if (issue_write[0] && issue_write[1] && issue_match[0][p] && issue_match[1][q]
+            && block[p] == block[q]) begin
+          waw_error[1] = 1'b1;
+        end
+      end
     end
   end
 
@@ -178,18 +209,75 @@ module sbm_write_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n) waw_error == '0)
   else $error("write queue: write issued ahead of an older write to its block");
 
+  // ISSUE
+  logic    [COL_SLOTS-1:0]            issue_q;
+  logic    [COL_SLOTS-1:0][IDX_W-1:0] issue_ptr_q;
+  q_view_t [COL_SLOTS-1:0]            issue_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q       <= '0;
+      issue_ptr_q   <= '0;
+      issue_entry_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+        issue_q[k] <= issue_write[k];
+        if (issue_write[k]) begin
+          issue_ptr_q[k] <= sched_col_issue[k].ptr[IDX_W-1:0];
+          for (int unsigned i = 0; i < DEPTH; i++) begin
+            if (issue_match[k][i]) issue_entry_q[k] <= wq_view[i];
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < COL_SLOTS; k++) begin : g_issue
+    a_issue_names_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) issue_write[k] |-> $onehot(
+        issue_match[k]
+    ) && !sched_col_issue[k].fwd)
+    else
+      $error(
+          "write queue: issue register %0d names pointer %0d, which no unissued entry holds",
+          k,
+          sched_col_issue[k].ptr
+      );
+
+    a_issue_payload :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_q[k] |-> wq_issue[k].valid && !wq_issue[k].fwd
+        && wq_issue[k].port == issue_entry_q[k].port && wq_issue[k].col == issue_entry_q[k].col
+        && wq_issue[k].wbuf_slot == WBUF_SLOT_W'(shadow_slot_q[issue_ptr_q[k]]))
+    else
+      $error(
+          "write queue: issue %0d carries slot %0d, pointer %0d holds slot %0d",
+          k,
+          wq_issue[k].wbuf_slot,
+          issue_ptr_q[k],
+          shadow_slot_q[issue_ptr_q[k]]
+      );
+
+    a_issue_only_after_register :
+    assert property (@(posedge clk) disable iff (!rst_n) wq_issue[k].valid |-> issue_q[k])
+    else $error("write queue: issue %0d without an issue register", k);
+  end
+
   // RAW LOOKUP
-  // The lookup relies on stale marks; this recomputes the youngest match by a full search.
+  // The lookup relies on stale marks; this recomputes the youngest match by a full search. The
+  // slot of the match follows one cycle later.
   for (genvar l = 0; l < INSERT_LANES; l++) begin : g_raw
-    logic youngest_found;
-    logic youngest_full;
-    logic [QIDX_W-1:0] youngest_tag;
+    logic             youngest_found;
+    logic             youngest_full;
+    logic [IDX_W-1:0] youngest_tag;
+    logic             forward_q;
+    logic [IDX_W-1:0] forward_tag_q;
 
     always_comb begin
       youngest_found = 1'b0;
       youngest_full  = 1'b0;
       youngest_tag   = '0;
-      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
         if (wq_view[i].valid && !cam_issued[i] && wq_view[i].bank == rd_insert[l].bank
             && wq_view[i].row == rd_insert[l].row && wq_view[i].col == rd_insert[l].col) begin
           youngest_found = 1'b1;
@@ -199,36 +287,58 @@ module sbm_write_queue_chk
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        forward_q     <= 1'b0;
+        forward_tag_q <= '0;
+      end else begin
+        forward_q     <= rd_insert[l].valid && youngest_found && youngest_full;
+        forward_tag_q <= youngest_tag;
+      end
+    end
+
     a_raw_youngest :
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_insert[l].valid |-> wq_raw_resp[l].match == youngest_found && (!youngest_found
-        || (wq_raw_resp[l].full == youngest_full && wq_raw_resp[l].tag == youngest_tag
-        && wq_raw_resp[l].wbuf_slot == payload_slot_q[youngest_tag])))
+        || (wq_raw_resp[l].full == youngest_full && wq_raw_resp[l].tag == QIDX_W'(youngest_tag))))
     else $error("write queue: RAW lookup of lane %0d is not the youngest match", l);
+
+    a_raw_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        forward_q |-> wq_raw_resp[l].wbuf_slot == WBUF_SLOT_W'(shadow_slot_q[forward_tag_q]))
+    else
+      $error(
+          "write queue: RAW lookup of lane %0d gave slot %0d, the match holds %0d",
+          l,
+          wq_raw_resp[l].wbuf_slot,
+          shadow_slot_q[forward_tag_q]
+      );
   end
 
 endmodule
 
-bind sbm_write_queue sbm_write_queue_chk u_write_queue_chk (
+bind sbm_write_queue sbm_write_queue_chk #(
+    .DEPTH(DEPTH),
+    .SLOTS(SLOTS)
+) u_write_queue_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .wr_insert          (wr_insert),
     .rd_insert          (rd_insert),
     .wq_raw_resp        (wq_raw_resp),
     .rq_fwd_pin         (rq_fwd_pin),
-    .fwd_pin_q          (fwd_pin_q),
-    .sched_pick         (sched_pick),
+    .sched_col_issue    (sched_col_issue),
     .wq_view            (wq_view),
     .cam_issued         (cam_issued),
     .cam_ptr            (cam_ptr),
     .cam_aux            (cam_aux),
+    .cam_push_ptr       (cam_push_ptr),
     .wq_issue           (wq_issue),
     .sched_wbuf_read    (sched_wbuf_read),
     .lane_slot          (lane_slot),
     .slot_free_q        (slot_free_q),
     .released_q         (released_q),
     .fwd_count_q        (fwd_count_q),
-    .payload_slot_q     (payload_slot_q),
     .wq_wbuf_even_credit(wq_wbuf_even_credit),
     .wq_wbuf_odd_credit (wq_wbuf_odd_credit)
 );

@@ -18,8 +18,7 @@ module tb_queues;
   bank_ready_t [   NUM_BANKS-1:0]                 timing_bank_ready;
   hit_update_t [ HIT_UPDATES-1:0]                 policy_hit_update;
   logic        [ QUEUE_DEPTH-1:0]                 policy_bypass_inc;
-  q_pick_t     [   COL_SLOTS-1:0]                 rq_pick;
-  q_pick_t     [   COL_SLOTS-1:0]                 wq_pick;
+  col_issue_t  [   COL_SLOTS-1:0]                 col_issue;
   q_view_t     [ QUEUE_DEPTH-1:0]                 rq_view;
   q_view_t     [ QUEUE_DEPTH-1:0]                 wq_view;
   q_issue_t    [   COL_SLOTS-1:0]                 rq_issue;
@@ -44,7 +43,7 @@ module tb_queues;
       .timing_bank_ready(timing_bank_ready),
       .policy_hit_update(policy_hit_update),
       .policy_bypass_inc(policy_bypass_inc),
-      .sched_pick       (rq_pick),
+      .sched_col_issue  (col_issue),
       .rq_view          (rq_view),
       .rq_issue         (rq_issue),
       .rq_credit        (rq_credit),
@@ -62,7 +61,7 @@ module tb_queues;
       .timing_bank_ready  (timing_bank_ready),
       .policy_hit_update  (policy_hit_update),
       .policy_bypass_inc  (policy_bypass_inc),
-      .sched_pick         (wq_pick),
+      .sched_col_issue    (col_issue),
       .wq_view            (wq_view),
       .wq_issue           (wq_issue),
       .sched_wbuf_read    (sched_wbuf_read),
@@ -94,6 +93,7 @@ module tb_queues;
     int    forwards_left;  // forwarded reads not yet read from the buffer
     bit    hold;  // not picked while set
     int    send_delay;
+    int    ptr;  // payload pointer, learned from the view
   } write_rec_t;
 
   typedef struct {
@@ -109,6 +109,7 @@ module tb_queues;
     data_t value;
     bit    hold;
     int    forward_delay;
+    int    ptr;
   } read_rec_t;
 
   typedef struct {
@@ -136,6 +137,7 @@ module tb_queues;
   int wr_issue_expect[COL_SLOTS];
   int rd_lane_id[INSERT_LANES];
   int wr_lane_id[INSERT_LANES];
+  int rd_lane_prev[INSERT_LANES];  // reads inserted in the previous cycle, for their pins
 
   int rq_free;
   int wq_free;
@@ -198,8 +200,7 @@ module tb_queues;
   task automatic clear_inputs();
     rd_insert         = '0;
     wr_insert         = '0;
-    rq_pick           = '0;
-    wq_pick           = '0;
+    col_issue         = '0;
     sched_wbuf_read   = '0;
     policy_hit_update = '0;
     policy_bypass_inc = '0;
@@ -231,6 +232,7 @@ module tb_queues;
     rec.forwards_left = 0;
     rec.hold          = hold;
     rec.send_delay    = $urandom_range(0, 3);
+    rec.ptr           = NONE;
     writes.push_back(rec);
     wr_insert[lane].valid = 1'b1;
     wr_insert[lane].port  = PORT_W'(port);
@@ -260,6 +262,7 @@ module tb_queues;
     rec.value         = '0;
     rec.hold          = hold;
     rec.forward_delay = $urandom_range(0, 3);
+    rec.ptr           = NONE;
     rec.lower         = 0;
     foreach (block_history[block][j]) begin
       if (writes[block_history[block][j]].insert_cycle < cycle) rec.lower++;
@@ -317,6 +320,19 @@ module tb_queues;
     return writes[id].pick_cycle == NONE || writes[id].pick_cycle >= cycle;
   endfunction
 
+  // The issue registers of this cycle hold what the search of the previous cycle found ready, so
+  // an entry can issue from the cycle after it first shows ready in the view.
+  function automatic bit read_pickable(input int id);
+    if (reads[id].pick_cycle != NONE || reads[id].insert_cycle > cycle - 2) return 0;
+    if (reads[id].fwd || reads[id].source == NONE) return 1;
+    return writes[reads[id].source].pick_cycle != NONE
+        && writes[reads[id].source].pick_cycle <= cycle - 3;
+  endfunction
+
+  function automatic bit write_pickable(input int id);
+    return writes[id].pick_cycle == NONE && writes[id].insert_cycle <= cycle - 2;
+  endfunction
+
   // PICKS
   // Reads of one block and writes of one block are picked oldest first.
   function automatic bit oldest_read_of_block(input int position);
@@ -339,12 +355,21 @@ module tb_queues;
     return 1;
   endfunction
 
+  // A pick fills the issue register of its slot, which names the entry by its pointer.
   task automatic pick_read(input int k, input int position);
     int id;
     id = rq_shadow[position];
-    rq_pick[k].valid = 1'b1;
-    rq_pick[k].idx   = QIDX_W'(position);
-    rd_pick_id[k]    = id;
+    col_issue[k] = '{
+        valid: 1'b1,
+        write: 1'b0,
+        fwd: reads[id].fwd,
+        ptr: QIDX_W'(reads[id].ptr),
+        port: PORT_W'(reads[id].port),
+        bank: block_bank(reads[id].block),
+        col: block_col(reads[id].block),
+        ap: 1'b0
+    };
+    rd_pick_id[k] = id;
     reads[id].pick_cycle = cycle;
     if (!reads[id].fwd) begin
       reads[id].value = dram[reads[id].block];
@@ -355,9 +380,17 @@ module tb_queues;
   task automatic pick_write(input int k, input int position);
     int id;
     id = wq_shadow[position];
-    wq_pick[k].valid = 1'b1;
-    wq_pick[k].idx   = QIDX_W'(position);
-    wr_pick_id[k]    = id;
+    col_issue[k] = '{
+        valid: 1'b1,
+        write: 1'b1,
+        fwd: 1'b0,
+        ptr: QIDX_W'(writes[id].ptr),
+        port: PORT_W'(writes[id].port),
+        bank: block_bank(writes[id].block),
+        col: block_col(writes[id].block),
+        ap: 1'b0
+    };
+    wr_pick_id[k] = id;
     writes[id].pick_cycle = cycle;
     dram[writes[id].block] = merge(dram[writes[id].block], writes[id].data, writes[id].strb);
   endtask
@@ -367,7 +400,7 @@ module tb_queues;
     int blocks_taken[$];
     if (write_cycle) begin
       foreach (wq_shadow[i]) begin
-        if (write_ready(wq_shadow[i]) && !writes[wq_shadow[i]].hold && oldest_write_of_block(i))
+        if (write_pickable(wq_shadow[i]) && !writes[wq_shadow[i]].hold && oldest_write_of_block(i))
           candidates.push_back(i);
       end
       candidates.shuffle();
@@ -380,7 +413,7 @@ module tb_queues;
       end
     end else begin
       foreach (rq_shadow[i]) begin
-        if (read_ready(rq_shadow[i]) && !reads[rq_shadow[i]].hold && oldest_read_of_block(i))
+        if (read_pickable(rq_shadow[i]) && !reads[rq_shadow[i]].hold && oldest_read_of_block(i))
           candidates.push_back(i);
       end
       candidates.shuffle();
@@ -397,6 +430,7 @@ module tb_queues;
   task automatic pick_held_write(input int id);
     foreach (wq_shadow[i]) begin
       if (wq_shadow[i] == id) begin
+        check(write_pickable(id), $sformatf("write %0d picked before it is ready", id));
         writes[id].hold = 0;
         pick_write(0, i);
         return;
@@ -408,7 +442,7 @@ module tb_queues;
   task automatic pick_held_read(input int id);
     foreach (rq_shadow[i]) begin
       if (rq_shadow[i] == id) begin
-        check(read_ready(id), $sformatf("read %0d picked before it is ready", id));
+        check(read_pickable(id), $sformatf("read %0d picked before it is ready", id));
         reads[id].hold = 0;
         pick_read(0, i);
         return;
@@ -472,22 +506,38 @@ module tb_queues;
   // CHECKS BEFORE THE EDGE
   task automatic check_inputs_cycle();
     for (int l = 0; l < INSERT_LANES; l++) begin
+      // the pin follows the insert by one cycle, with the slot of the forward source
+      if (rd_lane_prev[l] == NONE) begin
+        check(!rq_fwd_pin[l].valid, $sformatf("lane %0d pin without a read", l));
+      end else begin
+        check(rq_fwd_pin[l].valid == reads[rd_lane_prev[l]].fwd, $sformatf(
+              "read %0d lane %0d forward pin %0d, expected %0d",
+              rd_lane_prev[l],
+              l,
+              rq_fwd_pin[l].valid,
+              reads[rd_lane_prev[l]].fwd
+              ));
+      end
       if (rd_lane_id[l] == NONE) continue;
-      check(rq_fwd_pin[l].valid == reads[rd_lane_id[l]].fwd, $sformatf(
-            "read %0d lane %0d forward flag %0d, expected %0d",
-            rd_lane_id[l],
-            l,
-            rq_fwd_pin[l].valid,
-            reads[rd_lane_id[l]].fwd
-            ));
       check(wq_raw_resp[l].match == (reads[rd_lane_id[l]].source != NONE), $sformatf(
             "read %0d lane %0d RAW match", rd_lane_id[l], l));
+      if (reads[rd_lane_id[l]].source != NONE) begin
+        check(32'(wq_raw_resp[l].tag) == writes[reads[rd_lane_id[l]].source].ptr, $sformatf(
+              "read %0d lane %0d RAW tag %0d, write %0d has pointer %0d",
+              rd_lane_id[l],
+              l,
+              wq_raw_resp[l].tag,
+              reads[rd_lane_id[l]].source,
+              writes[reads[rd_lane_id[l]].source].ptr
+              ));
+      end
     end
     for (int k = 0; k < COL_SLOTS; k++) begin
-      if (wq_pick[k].valid) begin
-        check(wq_wr_tag[k].valid, $sformatf("no write tag for write pick %0d", k));
+      if (wr_pick_id[k] != NONE) begin
+        check(wq_wr_tag[k].valid && 32'(wq_wr_tag[k].tag) == writes[wr_pick_id[k]].ptr, $sformatf(
+              "no write tag for write issue %0d", k));
       end else begin
-        check(!wq_wr_tag[k].valid, $sformatf("write tag %0d without a pick", k));
+        check(!wq_wr_tag[k].valid, $sformatf("write tag %0d without a write issue", k));
       end
     end
   endtask
@@ -523,6 +573,7 @@ module tb_queues;
       rd_issue_expect[k] = rd_pick_id[k];
       wr_issue_expect[k] = wr_pick_id[k];
     end
+    foreach (rd_lane_prev[l]) rd_lane_prev[l] = rd_lane_id[l];
 
     // write-buffer data of the previous cycle's reads
     for (int k = 0; k < COL_SLOTS; k++) begin
@@ -554,7 +605,41 @@ module tb_queues;
   endtask
 
   // CHECKS OF THE REGISTERED STATE
+  // Pointers are the queue's own names for its entries. One is learned when its entry first
+  // shows in the view, must then stay the same, and no two live entries of a queue share one.
+  task automatic learn_pointer(output int learned, input int ptr, input int view_ptr,
+                               input string what);
+    if (ptr != NONE) begin
+      check(ptr == view_ptr, $sformatf("%s moved from pointer %0d to %0d", what, ptr, view_ptr));
+    end
+    learned = view_ptr;
+  endtask
+
   task automatic check_state();
+    bit rd_ptr_used[QUEUE_DEPTH];
+    bit wr_ptr_used[QUEUE_DEPTH];
+    int learned;
+    foreach (rd_ptr_used[p]) begin
+      rd_ptr_used[p] = 0;
+      wr_ptr_used[p] = 0;
+    end
+    for (int i = 0; i < rq_shadow.size(); i++) begin
+      int id;
+      id = rq_shadow[i];
+      learn_pointer(learned, reads[id].ptr, 32'(rq_view[i].ptr), $sformatf("read %0d", id));
+      reads[id].ptr = learned;
+      check(!rd_ptr_used[rq_view[i].ptr], $sformatf("read pointer %0d held twice", rq_view[i].ptr));
+      rd_ptr_used[rq_view[i].ptr] = 1;
+    end
+    for (int i = 0; i < wq_shadow.size(); i++) begin
+      int id;
+      id = wq_shadow[i];
+      learn_pointer(learned, writes[id].ptr, 32'(wq_view[i].ptr), $sformatf("write %0d", id));
+      writes[id].ptr = learned;
+      check(!wr_ptr_used[wq_view[i].ptr], $sformatf("write pointer %0d held twice", wq_view[i].ptr
+            ));
+      wr_ptr_used[wq_view[i].ptr] = 1;
+    end
     check(32'(rq_count) == rq_shadow.size(), $sformatf(
           "read queue count %0d, expected %0d", rq_count, rq_shadow.size()));
     check(32'(wq_count) == wq_shadow.size(), $sformatf(
@@ -737,13 +822,14 @@ module tb_queues;
     pick_held_write(write_partial);
     step();
     step();
+    step();
     pick_held_read(read_wait);
     step();
     pick_held_write(write_full);
     drain("forward and wait");
   endtask
 
-  // A write picked in the insert cycle of its read must release the read.
+  // A write in the issue registers in the insert cycle of its read must release the read.
   task automatic case_same_cycle_issue();
     int write_partial;
     int write_full;
@@ -753,6 +839,7 @@ module tb_queues;
     write_partial = add_write(0, BLOCK_A, 0, pattern(3), 32'hff00_ff00, 1);
     write_full = add_write(1, BLOCK_B, 0, pattern(4), '1, 1);
     step();
+    step();
     read_wait = add_read(0, BLOCK_A, 2, 1);
     pick_held_write(write_partial);
     step();
@@ -760,6 +847,7 @@ module tb_queues;
           "read waits on the partial write");
     step();
     check(read_ready(read_wait) && rq_view[0].ready, "read released by a same-cycle write pick");
+    step();
     pick_held_read(read_wait);
     step();
 
@@ -877,6 +965,7 @@ module tb_queues;
     foreach (slot_owner[s]) slot_owner[s] = NONE;
     foreach (return_slot_owner[s]) return_slot_owner[s] = NONE;
     foreach (rd_issue_expect[k]) rd_issue_expect[k] = NONE;
+    foreach (rd_lane_prev[l]) rd_lane_prev[l] = NONE;
     foreach (wr_issue_expect[k]) wr_issue_expect[k] = NONE;
     timing_bank_ready = '0;
     clear_inputs();

@@ -34,11 +34,6 @@ module tb_reorder_cam;
   logic        [       DEPTH-1:0][ IDX_W-1:0] cam_ptr;
   logic        [       DEPTH-1:0][ AUX_W-1:0] cam_aux;
   logic        [     COUNT_W-1:0]             cam_count;
-  logic        [   COL_SLOTS-1:0]             cam_issue_valid;
-  logic        [   COL_SLOTS-1:0][ IDX_W-1:0] cam_issue_ptr;
-  logic        [   COL_SLOTS-1:0][PORT_W-1:0] cam_issue_port;
-  col_t        [   COL_SLOTS-1:0]             cam_issue_col;
-  logic        [   COL_SLOTS-1:0][ AUX_W-1:0] cam_issue_aux;
   logic        [             1:0]             cam_pop_count;
 
   sbm_reorder_cam #(
@@ -48,36 +43,31 @@ module tb_reorder_cam;
       .TRACK_STALE    (1'b1),
       .AUX0_BLOCKS_HIT(1'b1)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push_valid     (push_valid),
-      .push_port      (push_port),
-      .push_bank      (push_bank),
-      .push_row       (push_row),
-      .push_col       (push_col),
-      .push_hit       (push_hit),
-      .push_wait      (push_wait),
-      .push_wait_tag  (push_wait_tag),
-      .push_stale     (push_stale),
-      .push_aux       (push_aux),
-      .cam_push_ptr   (cam_push_ptr),
-      .hit_update     (hit_update),
-      .bypass_inc     (bypass_inc),
-      .stale_set      (stale_set),
-      .wr_tag         (wr_tag),
-      .pick           (pick),
-      .cam_view       (cam_view),
-      .cam_issued     (cam_issued),
-      .cam_stale      (cam_stale),
-      .cam_ptr        (cam_ptr),
-      .cam_aux        (cam_aux),
-      .cam_count      (cam_count),
-      .cam_issue_valid(cam_issue_valid),
-      .cam_issue_ptr  (cam_issue_ptr),
-      .cam_issue_port (cam_issue_port),
-      .cam_issue_col  (cam_issue_col),
-      .cam_issue_aux  (cam_issue_aux),
-      .cam_pop_count  (cam_pop_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (push_valid),
+      .push_port    (push_port),
+      .push_bank    (push_bank),
+      .push_row     (push_row),
+      .push_col     (push_col),
+      .push_hit     (push_hit),
+      .push_wait    (push_wait),
+      .push_wait_tag(push_wait_tag),
+      .push_stale   (push_stale),
+      .push_aux     (push_aux),
+      .cam_push_ptr (cam_push_ptr),
+      .hit_update   (hit_update),
+      .bypass_inc   (bypass_inc),
+      .stale_set    (stale_set),
+      .wr_tag       (wr_tag),
+      .pick         (pick),
+      .cam_view     (cam_view),
+      .cam_issued   (cam_issued),
+      .cam_stale    (cam_stale),
+      .cam_ptr      (cam_ptr),
+      .cam_aux      (cam_aux),
+      .cam_count    (cam_count),
+      .cam_pop_count(cam_pop_count)
   );
 
   initial clk = 1'b0;
@@ -99,21 +89,25 @@ module tb_reorder_cam;
     int unsigned       ptr;
   } model_entry_t;
 
-  model_entry_t model             [        $];
-  bit           model_free        [    DEPTH];
-  model_entry_t issue_expect      [COL_SLOTS];
-  bit           issue_expect_valid[COL_SLOTS];
+  model_entry_t model[$];
+  bit model_free[DEPTH];
 
-  int unsigned  checks;
-  int unsigned  errors;
-  int unsigned  pushes;
-  int unsigned  picks_done;
-  int unsigned  max_fill;
+  // Issue registers: the search of one cycle names entries by pointer for the next
+  q_pick_t [COL_SLOTS-1:0] issue_pick;
+  int search_position[COL_SLOTS];
+  int issue_position[COL_SLOTS];
+
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned pushes;
+  int unsigned picks_done;
+  int unsigned max_fill;
+  int unsigned picks_moved;  // the entry moved between search and issue
 
   // Broadcasts that meet a push or a double shift in the same cycle
-  int unsigned  push_hit_set;
-  int unsigned  push_released;
-  int unsigned  double_shift_updates;
+  int unsigned push_hit_set;
+  int unsigned push_released;
+  int unsigned double_shift_updates;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -161,13 +155,12 @@ module tb_reorder_cam;
   endfunction
 
   // STIMULUS
-  int unsigned mode;  // 0 balanced, 1 fill, 2 drain
+  int unsigned mode;  // 0 balanced, 1 fill, 2 drain, 3 oldest first in every cycle
 
   task automatic drive_inputs();
     int unsigned pops;
     int unsigned space;
     int unsigned want;
-    int          ready_idx[$];
 
     push_valid    = '0;
     push_port     = '0;
@@ -210,15 +203,9 @@ module tb_reorder_cam;
       push_stale[l]    = ($urandom_range(0, 7) == 0);
     end
 
-    // picks among ready entries
-    foreach (model[i]) if (entry_ready(model[i])) ready_idx.push_back(i);
-    ready_idx.shuffle();
-    for (int k = 0; k < COL_SLOTS; k++) begin
-      if (ready_idx.size() > k && $urandom_range(0, 9) < ((mode == 1) ? 3 : 7)) begin
-        pick[k].valid = 1'b1;
-        pick[k].idx   = QIDX_W'(ready_idx[k]);
-      end
-    end
+    // issue registers from the previous cycle's search
+    pick = issue_pick;
+    for (int k = 0; k < COL_SLOTS; k++) issue_position[k] = search_position[k];
 
     // broadcasts, also to positions past the last entry
     for (int u = 0; u < HIT_UPDATES; u++) begin
@@ -238,6 +225,34 @@ module tb_reorder_cam;
     end
   endtask
 
+  // SEARCH
+  // Picks among the ready entries of this cycle, leaving out the entries in the issue registers,
+  // and registers them for the next cycle. The entries marked now pop at the end of this cycle,
+  // so a position found here can name another entry by the time the pick issues.
+  task automatic search();
+    int ready_idx[$];
+    bit held;
+    issue_pick = '0;
+    foreach (search_position[k]) search_position[k] = -1;
+    foreach (model[i]) begin
+      held = 0;
+      for (int k = 0; k < COL_SLOTS; k++) begin
+        if (pick[k].valid && 32'(pick[k].ptr) == model[i].ptr) held = 1;
+      end
+      if (entry_ready(model[i]) && !held) ready_idx.push_back(i);
+    end
+    if (mode != 3) ready_idx.shuffle();
+    for (int k = 0; k < COL_SLOTS; k++) begin
+      if (ready_idx.size() > k && $urandom_range(
+              0, 9
+          ) < ((mode == 1) ? 3 : (mode == 3) ? 9 : 7)) begin
+        issue_pick[k].valid = 1'b1;
+        issue_pick[k].ptr   = QIDX_W'(model[ready_idx[k]].ptr);
+        search_position[k]  = ready_idx[k];
+      end
+    end
+  endtask
+
   // CHECKS BEFORE THE EDGE
   task automatic check_outputs();
     int unsigned pops;
@@ -254,17 +269,6 @@ module tb_reorder_cam;
             "lane 1 pointer %0d, model %0d", cam_push_ptr[1], highest_free()));
     end
 
-    for (int k = 0; k < COL_SLOTS; k++) begin
-      check(cam_issue_valid[k] == issue_expect_valid[k], $sformatf("issue %0d valid", k));
-      if (issue_expect_valid[k]) begin
-        check(
-            32'(cam_issue_ptr[k]) == issue_expect[k].ptr
-              && cam_issue_port[k] == issue_expect[k].port
-              && cam_issue_col[k] == issue_expect[k].col
-              && cam_issue_aux[k] == issue_expect[k].aux,
-            $sformatf("issue %0d fields", k));
-      end
-    end
   endtask
 
   // MODEL STEP AT THE EDGE
@@ -278,8 +282,6 @@ module tb_reorder_cam;
       allocated[l] = (l == 0) ? lowest_free() : highest_free();
     end
 
-    for (int k = 0; k < COL_SLOTS; k++) issue_expect_valid[k] = 0;
-
     pops = 0;
     foreach (model[i]) if (model[i].picked_by >= 0) pops++;
 
@@ -289,16 +291,16 @@ module tb_reorder_cam;
         model_free[entry.ptr] = 1;
         continue;
       end
-      if (pops == 2 && next_model.size() + 2 == i &&
-          (bypass_inc[i] || broadcast(entry).hit != entry.hit)) begin
+      if (pops == 2 && next_model.size() + 2 == i && (bypass_inc[i] || broadcast(
+              entry
+          ).hit != entry.hit)) begin
         double_shift_updates++;
       end
       for (int k = 0; k < COL_SLOTS; k++) begin
-        if (pick[k].valid && 32'(pick[k].idx) == i) begin
-          entry.picked_by       = k;
-          issue_expect[k]       = entry;
-          issue_expect_valid[k] = 1;
+        if (pick[k].valid && 32'(pick[k].ptr) == entry.ptr) begin
+          entry.picked_by = k;
           picks_done++;
+          if (issue_position[k] != i) picks_moved++;
         end
       end
       if (bypass_inc[i] && entry.bypass < (1 << BYPASS_W) - 1) entry.bypass++;
@@ -348,7 +350,8 @@ module tb_reorder_cam;
         check(
             cam_view[i].port == model[i].port && cam_view[i].bank == model[i].bank
               && cam_view[i].row == model[i].row && cam_view[i].col == model[i].col
-              && cam_aux[i] == model[i].aux && 32'(cam_ptr[i]) == model[i].ptr,
+              && cam_aux[i] == model[i].aux && 32'(cam_ptr[i]) == model[i].ptr
+              && 32'(cam_view[i].ptr) == model[i].ptr,
             $sformatf("entry %0d fields", i));
       end else begin
         check(!cam_view[i].valid && !cam_view[i].ready && !cam_view[i].issued && !cam_view[i].hit,
@@ -364,7 +367,8 @@ module tb_reorder_cam;
   task automatic reset_model();
     model.delete();
     foreach (model_free[p]) model_free[p] = 1;
-    foreach (issue_expect_valid[k]) issue_expect_valid[k] = 0;
+    issue_pick = '0;
+    foreach (search_position[k]) search_position[k] = -1;
   endtask
 
   // MAIN
@@ -372,29 +376,30 @@ module tb_reorder_cam;
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    checks     = 0;
-    errors     = 0;
-    pushes     = 0;
-    picks_done = 0;
-    max_fill   = 0;
-    push_hit_set = 0;
-    push_released = 0;
+    checks               = 0;
+    errors               = 0;
+    pushes               = 0;
+    picks_done           = 0;
+    max_fill             = 0;
+    picks_moved          = 0;
+    push_hit_set         = 0;
+    push_released        = 0;
     double_shift_updates = 0;
-    mode       = 0;
+    mode                 = 0;
 
-    rst_n      = 1'b0;
-    push_valid = '0;
-    pick       = '0;
-    wr_tag     = '0;
-    hit_update = '0;
-    bypass_inc = '0;
-    stale_set  = '0;
+    rst_n                = 1'b0;
+    push_valid           = '0;
+    pick                 = '0;
+    wr_tag               = '0;
+    hit_update           = '0;
+    bypass_inc           = '0;
+    stale_set            = '0;
     reset_model();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
-      if (cycle % 500 == 0) mode = $urandom_range(0, 2);
+      if (cycle % 500 == 0) mode = $urandom_range(0, 3);
       if (cycle == RESET_CYCLE) begin
         drive_inputs();
         rst_n = 1'b0;
@@ -405,6 +410,7 @@ module tb_reorder_cam;
         #1 rst_n = 1'b1;
       end
       drive_inputs();
+      search();
       #1;
       check_outputs();
       @(posedge clk);
@@ -413,8 +419,10 @@ module tb_reorder_cam;
       check_state();
     end
 
-    $display("pushes %0d, picks %0d, highest fill %0d", pushes, picks_done, max_fill);
+    $display("pushes %0d, picks %0d (%0d moved before issue), highest fill %0d", pushes,
+             picks_done, picks_moved, max_fill);
     check(max_fill == DEPTH, "the CAM never filled");
+    check(picks_moved > 1000, "too few entries moved between search and issue");
     $display("hits set at push %0d, waits released at push %0d, updates under a double shift %0d",
              push_hit_set, push_released, double_shift_updates);
     check(push_hit_set > 100 && push_released > 100 && double_shift_updates > 100,
