@@ -8,21 +8,18 @@ module sbm_page_policy
     input cfg_t cfg,
     input q_view_t [QUEUE_DEPTH-1:0] rq_view,
     input q_view_t [QUEUE_DEPTH-1:0] wq_view,
+    input col_issue_t [COL_SLOTS-1:0] sched_col_issue,
     /* verilator lint_on UNUSEDSIGNAL */
     input bank_mask_t refresh_urgent,
-    // A refresh that is due but not urgent leaves the auto-precharge decision alone.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input bank_mask_t sched_ref_close,  // banks a pending refresh wants closed
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic sched_dir_write,  // current batch direction
-    input logic sched_switch_last,  // this cycle ends the batch
-    input col_pick_t [COL_SLOTS-1:0] sched_col_pick,
-    input row_cmd_t sched_row_cmd,
-    output logic [COL_SLOTS-1:0] policy_col_ap,
+    input logic sched_dir_write,  // direction of this cycle's search
+    input row_cmd_t sched_row_issue,
     output hit_update_t [HIT_UPDATES-1:0] policy_hit_update,
     output logic [QUEUE_DEPTH-1:0] policy_rq_bypass_inc,
     output logic [QUEUE_DEPTH-1:0] policy_wq_bypass_inc,
-    output logic [QUEUE_DEPTH-1:0] policy_blocked,  // current queue, by view position
+    output logic [QUEUE_DEPTH-1:0] policy_blocked,  // search queue, by view position
+    output logic [QUEUE_DEPTH-1:0] policy_near_blocked,  // search queue, by view position
+    output bank_mask_t policy_ap_bank,
+    output bank_mask_t policy_ap_switch,
     output bank_mask_t policy_pre_want,
     output bank_mask_t policy_bank_hit,
     output logic policy_bypass_event,
@@ -57,29 +54,52 @@ module sbm_page_policy
     return result;
   endfunction
 
+  // Positions strictly below the set bit, and none when no bit is set.
+  function automatic entry_mask_t below(input entry_mask_t onehot);
+    entry_mask_t result;
+    result = onehot;
+    for (int step = 1; step < QUEUE_DEPTH; step = step * 2) result = result | (result >> step);
+    return result >> 1;
+  endfunction
+
+  // LIMIT COMPARES
+  // At a limit of one no count is two short of it, so the wrapped compare is masked.
+  logic [BYPASS_W-1:0] limit_less_one;
+  logic [BYPASS_W-1:0] limit_less_two;
+  logic                limit_over_one;
+
+  assign limit_less_one = cfg.bypass_limit - BYPASS_W'(1);
+  assign limit_less_two = cfg.bypass_limit - BYPASS_W'(2);
+  assign limit_over_one = cfg.bypass_limit > BYPASS_W'(1);
+
   // ENTRY CLASSES
-  // Forwarded reads never touch the DRAM, so they neither hold a page nor wait for one. A queued
-  // hit still counts toward the page match while it waits on a write, and stops counting once it
-  // has issued, because it stays in the view for one cycle after its pick.
+  // Forwarded reads never touch the DRAM, so they neither hold a page nor wait for one.
   entry_mask_t rq_hit;
   entry_mask_t wq_hit;
-  entry_mask_t rq_queued_hit;
-  entry_mask_t wq_queued_hit;
   entry_mask_t rq_conflict;
   entry_mask_t wq_conflict;
+  entry_mask_t rq_takes_page;
+  entry_mask_t wq_takes_page;
   entry_mask_t rq_at_limit;
   entry_mask_t wq_at_limit;
+  entry_mask_t rq_near_limit;
+  entry_mask_t wq_near_limit;
+  entry_mask_t rq_two_short;
+  entry_mask_t wq_two_short;
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_class
-    assign rq_hit[i]        = rq_view[i].ready && rq_view[i].hit && !rq_view[i].fwd;
-    assign wq_hit[i]        = wq_view[i].ready && wq_view[i].hit;
-    assign rq_queued_hit[i] = rq_view[i].valid && !rq_view[i].issued && rq_view[i].hit &&
-        !rq_view[i].fwd;
-    assign wq_queued_hit[i] = wq_view[i].valid && !wq_view[i].issued && wq_view[i].hit;
-    assign rq_conflict[i]   = rq_view[i].ready && !rq_view[i].hit && !rq_view[i].fwd;
-    assign wq_conflict[i]   = wq_view[i].ready && !wq_view[i].hit;
+    assign rq_takes_page[i] = rq_view[i].ready && !rq_view[i].fwd;
+    assign wq_takes_page[i] = wq_view[i].ready;
+    assign rq_hit[i]        = rq_takes_page[i] && rq_view[i].hit;
+    assign wq_hit[i]        = wq_takes_page[i] && wq_view[i].hit;
+    assign rq_conflict[i]   = rq_takes_page[i] && !rq_view[i].hit;
+    assign wq_conflict[i]   = wq_takes_page[i] && !wq_view[i].hit;
     assign rq_at_limit[i]   = rq_view[i].bypass >= cfg.bypass_limit;
     assign wq_at_limit[i]   = wq_view[i].bypass >= cfg.bypass_limit;
+    assign rq_near_limit[i] = rq_view[i].bypass == limit_less_one;
+    assign wq_near_limit[i] = wq_view[i].bypass == limit_less_one;
+    assign rq_two_short[i]  = limit_over_one && rq_view[i].bypass == limit_less_two;
+    assign wq_two_short[i]  = limit_over_one && wq_view[i].bypass == limit_less_two;
   end
 
   // BANK DECODE
@@ -93,10 +113,46 @@ module sbm_page_policy
     end
   end
 
-  // CURRENT QUEUE
+  // ISSUED COLUMNS
+  // The issue registers name their entries by payload pointer, because the view has compacted
+  // since the search that chose them.
+  logic        [COL_SLOTS-1:0] rd_column;
+  logic        [COL_SLOTS-1:0] wr_column;
+  entry_mask_t [COL_SLOTS-1:0] rq_named;
+  entry_mask_t [COL_SLOTS-1:0] wq_named;
+  entry_mask_t                 rq_marked;
+  entry_mask_t                 wq_marked;
+  bank_mask_t                  column_bank;  // a DRAM column to the bank is in the issue registers
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_named
+    assign rd_column[s] = sched_col_issue[s].valid && !sched_col_issue[s].fwd &&
+        !sched_col_issue[s].write;
+    assign wr_column[s] = sched_col_issue[s].valid && !sched_col_issue[s].fwd &&
+        sched_col_issue[s].write;
+
+    for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
+      assign rq_named[s][i] = sched_col_issue[s].valid && !sched_col_issue[s].write &&
+          rq_view[i].valid && rq_view[i].ptr == sched_col_issue[s].ptr;
+      assign wq_named[s][i] = sched_col_issue[s].valid && sched_col_issue[s].write &&
+          wq_view[i].valid && wq_view[i].ptr == sched_col_issue[s].ptr;
+    end
+  end
+
+  assign rq_marked = rq_named[0] | rq_named[1];
+  assign wq_marked = wq_named[0] | wq_named[1];
+
+  always_comb begin
+    column_bank = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (rd_column[s] || wr_column[s]) column_bank[sched_col_issue[s].bank] = 1'b1;
+    end
+  end
+
+  // SEARCH QUEUE
   entry_mask_t                 cur_hit;
   entry_mask_t                 cur_conflict;
   entry_mask_t                 cur_at_limit;
+  entry_mask_t                 cur_near_limit;
   entry_mask_t                 cur_fwd;
   entry_mask_t [NUM_BANKS-1:0] cur_in_bank;
 
@@ -104,18 +160,20 @@ module sbm_page_policy
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       cur_fwd[i] = !sched_dir_write && rq_view[i].fwd;
     end
-    cur_hit      = sched_dir_write ? wq_hit : rq_hit;
-    cur_conflict = sched_dir_write ? wq_conflict : rq_conflict;
-    cur_at_limit = sched_dir_write ? wq_at_limit : rq_at_limit;
-    cur_in_bank  = sched_dir_write ? wq_in_bank : rq_in_bank;
+    cur_hit        = sched_dir_write ? wq_hit : rq_hit;
+    cur_conflict   = sched_dir_write ? wq_conflict : rq_conflict;
+    cur_at_limit   = sched_dir_write ? wq_at_limit : rq_at_limit;
+    cur_near_limit = sched_dir_write ? wq_near_limit : rq_near_limit;
+    cur_in_bank    = sched_dir_write ? wq_in_bank : rq_in_bank;
   end
 
   // BANK-LIMIT BLOCKING
   // A hit is blocked when an older entry of its bank waits for another row and has reached the
-  // limit, or waits at all on a refresh-urgent bank. The scheduler drops a blocked pick after its
-  // search, so these prefixes run beside the search instead of in front of it. The refresh flags
-  // arrive late, so they are applied after the prefixes and not folded into them.
+  // limit, or waits at all on a refresh-urgent bank. The near-limit mask marks hits behind a
+  // waiting entry one bypass short of the limit. The scheduler blocks those too while a column to
+  // the bank is in the issue registers, because that column's increment is not yet in the view.
   entry_mask_t [NUM_BANKS-1:0] limit_stopped;  // an older waiting entry at the limit is queued
+  entry_mask_t [NUM_BANKS-1:0] near_stopped;  // an older waiting entry one short of it is queued
   entry_mask_t [NUM_BANKS-1:0] waiting_before;  // an older waiting entry is queued
   entry_mask_t [NUM_BANKS-1:0] stopped;
   bank_mask_t                  open_hit;
@@ -130,6 +188,7 @@ module sbm_page_policy
     assign waiting = cur_conflict & cur_in_bank[b];
     assign bank_hits = cur_hit & cur_in_bank[b];
     assign limit_stopped[b] = prefix_or(waiting & cur_at_limit) << 1;
+    assign near_stopped[b] = prefix_or(waiting & cur_near_limit) << 1;
     assign waiting_before[b] = prefix_or(waiting) << 1;
     assign stopped[b] = limit_stopped[b] | (waiting_before[b] & {QUEUE_DEPTH{refresh_urgent[b]}});
 
@@ -142,92 +201,179 @@ module sbm_page_policy
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       logic stop;
+      logic near;
       stop = 1'b0;
-      for (int b = 0; b < NUM_BANKS; b++) stop = stop | (cur_in_bank[b][i] & stopped[b][i]);
+      near = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        stop = stop | (cur_in_bank[b][i] & stopped[b][i]);
+        near = near | (cur_in_bank[b][i] & near_stopped[b][i]);
+      end
       policy_blocked[i] = stop && !cur_fwd[i];
+      policy_near_blocked[i] = near && !cur_fwd[i];
     end
   end
 
-  // A precharge is wanted where a request of the current direction waits for another row and
+  // A precharge is wanted where a request of the search direction waits for another row and
   // no unblocked hit of that direction is left, whatever the other queue holds.
   assign policy_pre_want = cur_waiting & ~open_hit;
 
+  // BYPASS COUNTING
+  // A DRAM column passes each older ready entry of its queue and bank that waits for another
+  // row. The two columns of a cycle are in different bank groups, so an entry counts at most one
+  // bypass per cycle.
+  entry_mask_t [COL_SLOTS-1:0] rq_passed;
+  entry_mask_t [COL_SLOTS-1:0] wq_passed;
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_pass
+    entry_mask_t rq_older;
+    entry_mask_t wq_older;
+    entry_mask_t rq_same_bank;
+    entry_mask_t wq_same_bank;
+
+    for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
+      assign rq_same_bank[i] = rq_view[i].bank == sched_col_issue[s].bank;
+      assign wq_same_bank[i] = wq_view[i].bank == sched_col_issue[s].bank;
+    end
+
+    assign rq_older = below(rq_named[s]);
+    assign wq_older = below(wq_named[s]);
+    assign rq_passed[s] = {QUEUE_DEPTH{rd_column[s]}} & rq_older & rq_same_bank & rq_conflict;
+    assign wq_passed[s] = {QUEUE_DEPTH{wr_column[s]}} & wq_older & wq_same_bank & wq_conflict;
+  end
+
+  assign policy_rq_bypass_inc = rq_passed[0] | rq_passed[1];
+  assign policy_wq_bypass_inc = wq_passed[0] | wq_passed[1];
+
+  // LIMITED BANKS
+  // The flags are registered from the view with this cycle's increments added, so they describe
+  // the counts of the next view. The entries marked this cycle are hits and leave.
+  entry_mask_t rq_limiting;
+  entry_mask_t wq_limiting;
+  entry_mask_t rq_nearing;
+  entry_mask_t wq_nearing;
+  bank_mask_t  at_limit_d;
+  bank_mask_t  near_limit_d;
+  bank_mask_t  at_limit_q;
+  bank_mask_t  near_limit_q;
+  bank_mask_t  at_limit_prev_q;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_limiting
+    logic rq_counted;
+    logic wq_counted;
+
+    assign rq_counted = rq_takes_page[i] && !rq_marked[i];
+    assign wq_counted = wq_takes_page[i] && !wq_marked[i];
+    assign rq_limiting[i] = rq_counted && (policy_rq_bypass_inc[i] ?
+        rq_at_limit[i] || rq_near_limit[i] : rq_at_limit[i]);
+    assign wq_limiting[i] = wq_counted && (policy_wq_bypass_inc[i] ?
+        wq_at_limit[i] || wq_near_limit[i] : wq_at_limit[i]);
+    assign rq_nearing[i] = rq_counted && (policy_rq_bypass_inc[i] ? rq_two_short[i] :
+        rq_near_limit[i]);
+    assign wq_nearing[i] = wq_counted && (policy_wq_bypass_inc[i] ? wq_two_short[i] :
+        wq_near_limit[i]);
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_limited
+    assign at_limit_d[b]   = |(rq_limiting & rq_in_bank[b]) || |(wq_limiting & wq_in_bank[b]);
+    assign near_limit_d[b] = |(rq_nearing & rq_in_bank[b]) || |(wq_nearing & wq_in_bank[b]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_limit_q      <= '0;
+      near_limit_q    <= '0;
+      at_limit_prev_q <= '0;
+    end else begin
+      at_limit_q      <= at_limit_d;
+      near_limit_q    <= near_limit_d;
+      at_limit_prev_q <= at_limit_q;
+    end
+  end
+
   // PAGE-MATCH FLAGS
-  // Entries picked this cycle are taken off before the flags are registered, so a flag never
-  // counts the column that just left. The two picks of a cycle are in different banks.
-  tally_t     [NUM_BANKS-1:0] rd_tally;
-  tally_t     [NUM_BANKS-1:0] wr_tally;
-  tally_t     [NUM_BANKS-1:0] bank_tally;
-  bank_mask_t                 rd_hit_bank;
-  bank_mask_t                 wr_hit_bank;
-  bank_mask_t                 picked_bank;
-  bank_mask_t                 page_match_d;
-  bank_mask_t                 page_match_q;
-  bank_mask_t                 rd_hit_q;
-  bank_mask_t                 wr_hit_q;
+  // Entries issued or marked this cycle are left out, so the flags count only hits that are
+  // still to be picked. In the next cycle a column of the issue registers to the bank was one
+  // of them, and the match then takes three hits instead of two.
+  entry_mask_t                 rq_queued_hit;
+  entry_mask_t                 wq_queued_hit;
+  tally_t      [NUM_BANKS-1:0] rd_tally;
+  tally_t      [NUM_BANKS-1:0] wr_tally;
+  tally_t      [NUM_BANKS-1:0] bank_tally;
+  bank_mask_t                  two_hits_d;
+  bank_mask_t                  three_hits_d;
+  bank_mask_t                  rd_hit_d;
+  bank_mask_t                  wr_hit_d;
+  bank_mask_t                  two_hits_q;
+  bank_mask_t                  three_hits_q;
+  bank_mask_t                  rd_hit_q;
+  bank_mask_t                  wr_hit_q;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_queued
+    assign rq_queued_hit[i] = rq_view[i].valid && !rq_view[i].issued && rq_view[i].hit &&
+        !rq_view[i].fwd && !rq_marked[i];
+    assign wq_queued_hit[i] = wq_view[i].valid && !wq_view[i].issued && wq_view[i].hit &&
+        !wq_marked[i];
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_tally
     assign rd_tally[b]     = tally(rq_queued_hit & rq_in_bank[b]);
     assign wr_tally[b]     = tally(wq_queued_hit & wq_in_bank[b]);
     assign bank_tally[b]   = tally_merge(rd_tally[b], wr_tally[b]);
-    assign rd_hit_bank[b]  = rd_tally[b][0];
-    assign wr_hit_bank[b]  = wr_tally[b][0];
-    assign page_match_d[b] = picked_bank[b] ? bank_tally[b][2] : bank_tally[b][1];
-  end
-
-  always_comb begin
-    picked_bank = '0;
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      if (sched_col_pick[s].valid) picked_bank[sched_col_pick[s].bank] = 1'b1;
-    end
+    assign two_hits_d[b]   = bank_tally[b][1];
+    assign three_hits_d[b] = bank_tally[b][2];
+    assign rd_hit_d[b]     = rd_tally[b][0];
+    assign wr_hit_d[b]     = wr_tally[b][0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      page_match_q <= '0;
+      two_hits_q   <= '0;
+      three_hits_q <= '0;
       rd_hit_q     <= '0;
       wr_hit_q     <= '0;
     end else begin
-      page_match_q <= page_match_d;
-      rd_hit_q     <= rd_hit_bank;
-      wr_hit_q     <= wr_hit_bank;
+      two_hits_q   <= two_hits_d;
+      three_hits_q <= three_hits_d;
+      rd_hit_q     <= rd_hit_d;
+      wr_hit_q     <= wr_hit_d;
     end
   end
 
   assign policy_bank_hit = rd_hit_q | wr_hit_q;
 
   // AUTO-PRECHARGE
-  // Open mode never sets the bit. A limited or refresh-urgent bank is closed there by a PRE. The
-  // bit is formed for every bank first, so only a bank select follows the late picks.
+  // Open mode never sets the bit. A limited or refresh-urgent bank is closed there by a PRE.
+  bank_mask_t page_match;
   bank_mask_t limited;
-  bank_mask_t ap_by_bank;
+  bank_mask_t incoming_hit;
+
+  assign page_match   = (column_bank & three_hits_q) | (~column_bank & two_hits_q);
+  assign limited      = at_limit_q | (near_limit_q & column_bank);
+  assign incoming_hit = sched_dir_write ? rd_hit_q : wr_hit_q;
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic forced;
-      logic incoming_hit;
-      forced = limited[b] || refresh_urgent[b];
-      incoming_hit = sched_dir_write ? rd_hit_q[b] : wr_hit_q[b];
-      case (cfg.policy_mode)
-        POLICY_ADAPTIVE: begin
-          ap_by_bank[b] = forced || !page_match_q[b] || (sched_switch_last && !incoming_hit);
-        end
-        POLICY_OPEN: ap_by_bank[b] = 1'b0;
-        default: ap_by_bank[b] = 1'b1;
-      endcase
-    end
-  end
-
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_ap
-    assign policy_col_ap[s] = ap_by_bank[sched_col_pick[s].bank];
+    case (cfg.policy_mode)
+      POLICY_ADAPTIVE: begin
+        policy_ap_bank   = limited | refresh_urgent | ~page_match;
+        policy_ap_switch = ~incoming_hit;
+      end
+      POLICY_OPEN: begin
+        policy_ap_bank   = '0;
+        policy_ap_switch = '0;
+      end
+      default: begin
+        policy_ap_bank   = '1;
+        policy_ap_switch = '0;
+      end
+    endcase
   end
 
   // HIT BROADCASTS
   always_comb begin
     policy_hit_update = '0;
-    policy_hit_update[0].bank = sched_row_cmd.bank;
-    policy_hit_update[0].row = sched_row_cmd.row;
-    case (sched_row_cmd.cmd)
+    policy_hit_update[0].bank = sched_row_issue.bank;
+    policy_hit_update[0].row = sched_row_issue.row;
+    case (sched_row_issue.cmd)
       ROW_ACT: begin
         policy_hit_update[0].valid = 1'b1;
         policy_hit_update[0].set   = 1'b1;
@@ -242,87 +388,25 @@ module sbm_page_policy
       default: ;
     endcase
     for (int s = 0; s < COL_SLOTS; s++) begin
-      policy_hit_update[1+s].valid = sched_col_pick[s].valid && policy_col_ap[s];
-      policy_hit_update[1+s].bank  = sched_col_pick[s].bank;
-    end
-  end
-
-  // BYPASS COUNTING
-  // Every column pick is a hit. It passes each older ready entry of its queue and bank that
-  // waits for another row. The two picks of a cycle are in different bank groups, so an entry
-  // counts at most one bypass per cycle.
-  entry_mask_t [COL_SLOTS-1:0] rq_passed;
-  entry_mask_t [COL_SLOTS-1:0] wq_passed;
-
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_pass
-    entry_mask_t older;
-    entry_mask_t rq_same_bank;
-    entry_mask_t wq_same_bank;
-    logic        rd_pick;
-    logic        wr_pick;
-
-    always_comb begin
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        older[i]        = QIDX_W'(i) < sched_col_pick[s].idx;
-        rq_same_bank[i] = rq_view[i].bank == sched_col_pick[s].bank;
-        wq_same_bank[i] = wq_view[i].bank == sched_col_pick[s].bank;
-      end
-    end
-
-    assign rd_pick = sched_col_pick[s].valid && !sched_col_pick[s].write;
-    assign wr_pick = sched_col_pick[s].valid && sched_col_pick[s].write;
-    assign rq_passed[s] = {QUEUE_DEPTH{rd_pick}} & older & rq_same_bank & rq_conflict;
-    assign wq_passed[s] = {QUEUE_DEPTH{wr_pick}} & older & wq_same_bank & wq_conflict;
-  end
-
-  assign policy_rq_bypass_inc = rq_passed[0] | rq_passed[1];
-  assign policy_wq_bypass_inc = wq_passed[0] | wq_passed[1];
-
-  // LIMITED BANKS
-  // The flags are read from the registered view against the limit of the previous cycle. That
-  // gives the same flags as the previous cycle's picks and increments would predict, because a
-  // picked entry shows as issued, and an entry that was waiting on a write has no bypasses while
-  // the limit is at least one. The late picks are thus kept off these paths.
-  logic        [BYPASS_W-1:0] limit_q;
-  entry_mask_t                rq_limiting;
-  entry_mask_t                wq_limiting;
-  bank_mask_t                 limited_q;
-
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_limiting
-    assign rq_limiting[i] = rq_view[i].ready && !rq_view[i].fwd && rq_view[i].bypass >= limit_q;
-    assign wq_limiting[i] = wq_view[i].ready && wq_view[i].bypass >= limit_q;
-  end
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_limited
-    assign limited[b] = |(rq_limiting & rq_in_bank[b]) || |(wq_limiting & wq_in_bank[b]);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      limit_q   <= BYPASS_LIMIT_DEFAULT;
-      limited_q <= '0;
-    end else begin
-      limit_q   <= cfg.bypass_limit;
-      limited_q <= limited;
+      policy_hit_update[1+s].valid = (rd_column[s] || wr_column[s]) && sched_col_issue[s].ap;
+      policy_hit_update[1+s].bank  = sched_col_issue[s].bank;
     end
   end
 
   // EVENTS
   // Both counters count cycles, so two bypassing columns or two newly limited banks in one cycle
-  // are one event. The counters register their inputs, so both events leave unregistered. The
-  // increments are registered per entry and reduced in the next cycle, which keeps the wide OR off
-  // the pick path without moving the event.
-  entry_mask_t bypassed_q;
+  // are one event. Both leave from flops and trail their command by a cycle.
+  logic bypass_event_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bypassed_q <= '0;
+      bypass_event_q <= 1'b0;
     end else begin
-      bypassed_q <= policy_rq_bypass_inc | policy_wq_bypass_inc;
+      bypass_event_q <= |{policy_rq_bypass_inc, policy_wq_bypass_inc};
     end
   end
 
-  assign policy_bypass_event  = |bypassed_q;
-  assign policy_disable_event = |(limited & ~limited_q);
+  assign policy_bypass_event  = bypass_event_q;
+  assign policy_disable_event = |(at_limit_q & ~at_limit_prev_q);
 
 endmodule

@@ -5,13 +5,15 @@ reach
 
 [options]
 prove: mode prove
+prove: depth 3
 prove8: mode prove
+prove8: depth 3
 reach: mode cover
 reach: depth 16
 
 [engines]
-prove: abc pdr
-prove8: abc pdr
+prove: smtbmc yices
+prove8: smtbmc yices
 reach: smtbmc yices
 
 [script]
