@@ -49,21 +49,19 @@ module sbm_pc
   hit_update_t [ HIT_UPDATES-1:0]                 policy_hit_update;
   logic        [ QUEUE_DEPTH-1:0]                 policy_rq_bypass_inc;
   logic        [ QUEUE_DEPTH-1:0]                 policy_wq_bypass_inc;
+  logic                                           timing_faw_ok_after_act;
   logic        [ QUEUE_DEPTH-1:0]                 policy_blocked;
+  logic        [ QUEUE_DEPTH-1:0]                 policy_near_blocked;
+  bank_mask_t                                     policy_ap_bank;
+  bank_mask_t                                     policy_ap_switch;
   bank_mask_t                                     policy_pre_want;
   bank_mask_t                                     policy_bank_hit;
-  logic        [   COL_SLOTS-1:0]                 policy_col_ap;
   logic                                           policy_bypass_event;
   logic                                           policy_disable_event;
-  q_pick_t     [   COL_SLOTS-1:0]                 sched_rq_pick;
-  q_pick_t     [   COL_SLOTS-1:0]                 sched_wq_pick;
-  col_pick_t   [   COL_SLOTS-1:0]                 sched_col_pick;
+  col_issue_t  [   COL_SLOTS-1:0]                 sched_col_issue;
+  row_cmd_t                                       sched_row_issue;
   wbuf_read_t  [   COL_SLOTS-1:0]                 sched_wbuf_read;
-  row_cmd_t                                       sched_row_cmd;
-  col_cmd_t    [   COL_SLOTS-1:0]                 sched_col_cmd;
   logic                                           sched_dir_write;
-  logic                                           sched_switch_last;
-  bank_mask_t                                     sched_ref_close;
   logic                                           sched_idle;
   logic                                           sched_pipe_empty;
   logic                                           sched_closed;
@@ -84,7 +82,7 @@ module sbm_pc
       .timing_bank_ready(timing_bank_ready),
       .policy_hit_update(policy_hit_update),
       .policy_bypass_inc(policy_rq_bypass_inc),
-      .sched_pick       (sched_rq_pick),
+      .sched_col_issue  (sched_col_issue),
       .rq_view          (rq_view),
       .rq_issue         (rq_issue),
       .rq_credit        (rq_credit),
@@ -102,7 +100,7 @@ module sbm_pc
       .timing_bank_ready  (timing_bank_ready),
       .policy_hit_update  (policy_hit_update),
       .policy_bypass_inc  (policy_wq_bypass_inc),
-      .sched_pick         (sched_wq_pick),
+      .sched_col_issue    (sched_col_issue),
       .wq_view            (wq_view),
       .wq_issue           (wq_issue),
       .sched_wbuf_read    (sched_wbuf_read),
@@ -121,16 +119,16 @@ module sbm_pc
       .rq_view             (rq_view),
       .wq_view             (wq_view),
       .refresh_urgent      (refresh_urgent),
-      .sched_ref_close     (sched_ref_close),
       .sched_dir_write     (sched_dir_write),
-      .sched_switch_last   (sched_switch_last),
-      .sched_col_pick      (sched_col_pick),
-      .sched_row_cmd       (sched_row_cmd),
-      .policy_col_ap       (policy_col_ap),
+      .sched_col_issue     (sched_col_issue),
+      .sched_row_issue     (sched_row_issue),
       .policy_hit_update   (policy_hit_update),
       .policy_rq_bypass_inc(policy_rq_bypass_inc),
       .policy_wq_bypass_inc(policy_wq_bypass_inc),
       .policy_blocked      (policy_blocked),
+      .policy_near_blocked (policy_near_blocked),
+      .policy_ap_bank      (policy_ap_bank),
+      .policy_ap_switch    (policy_ap_switch),
       .policy_pre_want     (policy_pre_want),
       .policy_bank_hit     (policy_bank_hit),
       .policy_bypass_event (policy_bypass_event),
@@ -140,15 +138,16 @@ module sbm_pc
   sbm_bank_timing #(
       .PC_ID(PC_ID)
   ) u_bank_timing (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .sched_row_cmd    (sched_row_cmd),
-      .sched_col_cmd    (sched_col_cmd),
-      .timing_bank_ready(timing_bank_ready),
-      .timing_prea_ok   (timing_prea_ok),
-      .timing_refab_ok  (timing_refab_ok),
-      .timing_all_closed(timing_all_closed)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg                    (cfg),
+      .sched_row_issue        (sched_row_issue),
+      .sched_col_issue        (sched_col_issue),
+      .timing_bank_ready      (timing_bank_ready),
+      .timing_faw_ok_after_act(timing_faw_ok_after_act),
+      .timing_prea_ok         (timing_prea_ok),
+      .timing_refab_ok        (timing_refab_ok),
+      .timing_all_closed      (timing_all_closed)
   );
 
   sbm_refresh u_refresh (
@@ -156,7 +155,7 @@ module sbm_pc
       .rst_n          (rst_n),
       .cfg            (cfg),
       .pwr_pc_ctrl    (pwr_pc_ctrl),
-      .sched_row_cmd  (sched_row_cmd),
+      .sched_row_issue(sched_row_issue),
       .policy_bank_hit(policy_bank_hit),
       .sched_idle     (sched_idle),
       .refresh_req    (refresh_req),
@@ -167,55 +166,52 @@ module sbm_pc
   sbm_scheduler #(
       .PC_ID(PC_ID)
   ) u_scheduler (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .rq_view          (rq_view),
-      .wq_view          (wq_view),
-      .rq_issue         (rq_issue),
-      .wq_issue         (wq_issue),
-      .rd_insert        (rd_insert),
-      .wr_insert        (wr_insert),
-      .wq_raw_resp      (wq_raw_resp),
-      .timing_bank_ready(timing_bank_ready),
-      .pwr_pc_ctrl      (pwr_pc_ctrl),
-      .rq_count         (rq_count),
-      .wq_count         (wq_count),
-      .wq_wr_tag        (wq_wr_tag),
-      .sched_rq_pick    (sched_rq_pick),
-      .sched_wq_pick    (sched_wq_pick),
-      .sched_wbuf_read  (sched_wbuf_read),
-      .wq_wbuf_data     (wq_wbuf_data),
-      .wq_wbuf_strb     (wq_wbuf_strb),
-      .timing_prea_ok   (timing_prea_ok),
-      .timing_refab_ok  (timing_refab_ok),
-      .timing_all_closed(timing_all_closed),
-      .refresh_req      (refresh_req),
-      .refresh_urgent   (refresh_urgent),
-      .sched_row_cmd    (sched_row_cmd),
-      .sched_col_cmd    (sched_col_cmd),
-      .sched_idle       (sched_idle),
-      .policy_blocked   (policy_blocked),
-      .policy_pre_want  (policy_pre_want),
-      .policy_col_ap    (policy_col_ap),
-      .sched_col_pick   (sched_col_pick),
-      .sched_dir_write  (sched_dir_write),
-      .sched_switch_last(sched_switch_last),
-      .sched_ref_close  (sched_ref_close),
-      .pc_row_cmd       (pc_row_cmd),
-      .pc_col_cmd       (pc_col_cmd),
-      .pc_wrdata        (pc_wrdata),
-      .pc_rd_issue      (pc_rd_issue),
-      .pc_fwd_data      (pc_fwd_data),
-      .rr_tag_credit    (rr_tag_credit),
-      .rr_fwd_credit    (rr_fwd_credit),
-      .peer_refab_ready (peer_refab_ready),
-      .sched_refab_ready(pc_refab_ready),
-      .sched_pipe_empty (sched_pipe_empty),
-      .sched_closed     (sched_closed),
-      .sched_act_event  (sched_act_event),
-      .sched_hit_event  (sched_hit_event),
-      .sched_busy_phases(sched_busy_phases)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg                    (cfg),
+      .rq_view                (rq_view),
+      .wq_view                (wq_view),
+      .rq_issue               (rq_issue),
+      .wq_issue               (wq_issue),
+      .rd_insert              (rd_insert),
+      .wr_insert              (wr_insert),
+      .wq_raw_resp            (wq_raw_resp),
+      .timing_bank_ready      (timing_bank_ready),
+      .pwr_pc_ctrl            (pwr_pc_ctrl),
+      .refresh_req            (refresh_req),
+      .rq_count               (rq_count),
+      .wq_count               (wq_count),
+      .sched_wbuf_read        (sched_wbuf_read),
+      .wq_wbuf_data           (wq_wbuf_data),
+      .wq_wbuf_strb           (wq_wbuf_strb),
+      .timing_faw_ok_after_act(timing_faw_ok_after_act),
+      .timing_prea_ok         (timing_prea_ok),
+      .timing_refab_ok        (timing_refab_ok),
+      .timing_all_closed      (timing_all_closed),
+      .refresh_urgent         (refresh_urgent),
+      .sched_idle             (sched_idle),
+      .policy_blocked         (policy_blocked),
+      .policy_near_blocked    (policy_near_blocked),
+      .policy_ap_bank         (policy_ap_bank),
+      .policy_ap_switch       (policy_ap_switch),
+      .policy_pre_want        (policy_pre_want),
+      .sched_col_issue        (sched_col_issue),
+      .sched_row_issue        (sched_row_issue),
+      .sched_dir_write        (sched_dir_write),
+      .pc_row_cmd             (pc_row_cmd),
+      .pc_col_cmd             (pc_col_cmd),
+      .pc_wrdata              (pc_wrdata),
+      .pc_rd_issue            (pc_rd_issue),
+      .pc_fwd_data            (pc_fwd_data),
+      .rr_tag_credit          (rr_tag_credit),
+      .rr_fwd_credit          (rr_fwd_credit),
+      .peer_refab_ready       (peer_refab_ready),
+      .sched_refab_ready      (pc_refab_ready),
+      .sched_pipe_empty       (sched_pipe_empty),
+      .sched_closed           (sched_closed),
+      .sched_act_event        (sched_act_event),
+      .sched_hit_event        (sched_hit_event),
+      .sched_busy_phases      (sched_busy_phases)
   );
 
   // CREDITS, STATUS AND EVENTS

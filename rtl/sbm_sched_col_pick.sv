@@ -1,31 +1,40 @@
-// Oldest-first column picks of one pseudo-channel, two per cycle in different bank groups.
+// Oldest-first column search of one pseudo-channel, two picks per cycle in different bank groups.
 module sbm_sched_col_pick
   import sbm_pkg::*;
 (
-    input  logic                                      dir_write,
-    input  logic        [      T_W-1:0]               ccd_s,
-    input  q_view_t     [QUEUE_DEPTH-1:0]             rq_view,
-    input  q_view_t     [QUEUE_DEPTH-1:0]             wq_view,
-    /* verilator lint_off UNUSEDSIGNAL */  // readiness only
-    input  bank_ready_t [  NUM_BANKS-1:0]             timing_bank_ready,
+    input  logic                                        dir_write,
+    input  logic                                        two_columns_ok,
+    /* verilator lint_off UNUSEDSIGNAL */  // arbitration fields only
+    input  q_view_t    [QUEUE_DEPTH-1:0]                rq_view,
+    input  q_view_t    [QUEUE_DEPTH-1:0]                wq_view,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [QUEUE_DEPTH-1:0]             policy_blocked,
-    input  bank_mask_t                                col_bank_block,
-    input  logic                                      col_block_all,
-    input  logic        [  COL_SLOTS-1:0]             wbuf_busy,
-    input  logic                                      tag_ok1,
-    input  logic                                      tag_ok2,
-    input  logic                                      fwd_ok1,
-    input  logic                                      fwd_ok2,
-    input  logic                                      end_now,  // the batch ends before any pick
-    input  logic                                      last_write,
-    output logic        [  COL_SLOTS-1:0]             slot_valid,
-    output logic        [  COL_SLOTS-1:0][QIDX_W-1:0] slot_idx,
-    output logic        [  COL_SLOTS-1:0]             slot_fwd,
-    output bank_t       [  COL_SLOTS-1:0]             slot_bank,
-    output col_t        [  COL_SLOTS-1:0]             slot_col,
-    output logic        [            1:0]             pick_count,
-    output logic                                      rd_ready_any
+    input  logic       [QUEUE_DEPTH-1:0]                rq_taken,             // issue registers
+    input  logic       [QUEUE_DEPTH-1:0]                wq_taken,
+    input  logic       [  NUM_BANKS-1:0][COL_SLOTS-1:0] bank_rd_ok,
+    input  logic       [  NUM_BANKS-1:0][COL_SLOTS-1:0] bank_wr_ok,
+    input  logic       [QUEUE_DEPTH-1:0]                policy_blocked,
+    input  logic       [QUEUE_DEPTH-1:0]                policy_near_blocked,
+    input  bank_mask_t                                  issue_hit_bank,
+    input  bank_mask_t                                  ref_col_block,
+    input  bank_mask_t                                  policy_ap_bank,
+    input  bank_mask_t                                  policy_ap_switch,
+    input  logic                                        col_block_all,
+    input  logic       [  COL_SLOTS-1:0]                wbuf_busy,
+    input  logic                                        tag_ok1,
+    input  logic                                        tag_ok2,
+    input  logic                                        fwd_ok1,
+    input  logic                                        fwd_ok2,
+    input  logic                                        end_now,              // before any pick
+    input  logic                                        last_write,
+    output logic       [  COL_SLOTS-1:0]                slot_valid,
+    output logic       [  COL_SLOTS-1:0][   QIDX_W-1:0] slot_ptr,
+    output logic       [  COL_SLOTS-1:0]                slot_fwd,
+    output logic       [  COL_SLOTS-1:0][   PORT_W-1:0] slot_port,
+    output bank_t      [  COL_SLOTS-1:0]                slot_bank,
+    output col_t       [  COL_SLOTS-1:0]                slot_col,
+    output logic       [  COL_SLOTS-1:0]                slot_ap_bank,
+    output logic       [  COL_SLOTS-1:0]                slot_ap_switch,
+    output logic       [            1:0]                pick_count
 );
 
   localparam int unsigned CELLS = NUM_BG * NUM_PORTS;
@@ -40,64 +49,80 @@ module sbm_sched_col_pick
     return bits & ~(below << 1);
   endfunction
 
-  // Two columns of one cycle are two CK apart, which the per-slot readiness does not see.
-  logic two_columns_ok;
-  assign two_columns_ok = ccd_s <= T_W'(2);
-
   // COLUMN ELIGIBILITY
-  // The bank terms are merged per bank first, so that each entry selects one finished bit.
-  logic [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_rd_ok;
-  logic [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_wr_ok;
+  // The bank group of every search cell is fixed, so the bank readiness of an entry is selected
+  // among the four banks of a group, per group, rather than among all sixteen.
+  q_view_t [QUEUE_DEPTH-1:0] cur_view;
+  logic    [QUEUE_DEPTH-1:0] cur_fwd;
+  logic    [QUEUE_DEPTH-1:0] base_ok;  // ready, not held, and a hit or a forward with credit
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_ok
-    assign bank_rd_ok[b] = timing_bank_ready[b].rd_ok & {COL_SLOTS{!col_bank_block[b]}};
-    assign bank_wr_ok[b] = timing_bank_ready[b].wr_ok & {COL_SLOTS{!col_bank_block[b]}};
-  end
-
-  logic [QUEUE_DEPTH-1:0]                rd_elig;
-  logic [QUEUE_DEPTH-1:0]                wr_elig;
-  logic [QUEUE_DEPTH-1:0][COL_SLOTS-1:0] rd_slot_ok;
-  logic [QUEUE_DEPTH-1:0][COL_SLOTS-1:0] wr_slot_ok;
-  logic [QUEUE_DEPTH-1:0]                rd_ready;
+  assign cur_view = dir_write ? wq_view : rq_view;
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      rd_ready[i] = rq_view[i].valid && rq_view[i].ready;
-      if (rq_view[i].fwd) begin
-        rd_slot_ok[i] = ~wbuf_busy;
-        rd_elig[i]    = rd_ready[i] && fwd_ok1;
+      cur_fwd[i] = !dir_write && rq_view[i].fwd;
+      if (dir_write) begin
+        base_ok[i] = wq_view[i].valid && wq_view[i].ready && !wq_taken[i] && wq_view[i].hit;
       end else begin
-        rd_slot_ok[i] = bank_rd_ok[rq_view[i].bank] & {COL_SLOTS{rq_view[i].hit}};
-        rd_elig[i]    = rd_ready[i];
+        base_ok[i] = rq_view[i].valid && rq_view[i].ready && !rq_taken[i] && tag_ok1 &&
+            (rq_view[i].fwd ? fwd_ok1 : rq_view[i].hit);
       end
-      rd_elig[i] = rd_elig[i] && tag_ok1 && (|rd_slot_ok[i]);
-
-      wr_slot_ok[i] = bank_wr_ok[wq_view[i].bank] & {COL_SLOTS{wq_view[i].hit}};
-      wr_elig[i] = wq_view[i].valid && wq_view[i].ready && (|wr_slot_ok[i]);
     end
   end
 
-  assign rd_ready_any = |rd_ready;
+  logic [NUM_BG-1:0][QUEUE_DEPTH-1:0][COL_SLOTS-1:0] group_slot_ok;
+  logic [NUM_BG-1:0][QUEUE_DEPTH-1:0]                group_elig;
+
+  always_comb begin
+    for (int g = 0; g < NUM_BG; g++) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        logic [COL_SLOTS-1:0] rd_ok;
+        logic [COL_SLOTS-1:0] wr_ok;
+        logic                 rd_in;
+        logic                 wr_in;
+        rd_ok = rq_view[i].fwd ? ~wbuf_busy :
+            bank_rd_ok[g*BANKS_PER_BG+int'(rq_view[i].bank[BA_W-1:0])];
+        wr_ok = bank_wr_ok[g*BANKS_PER_BG+int'(wq_view[i].bank[BA_W-1:0])];
+        rd_in = rq_view[i].bank[BANK_W-1:BA_W] == BG_W'(g) && (|rd_ok);
+        wr_in = wq_view[i].bank[BANK_W-1:BA_W] == BG_W'(g) && (|wr_ok);
+        group_slot_ok[g][i] = dir_write ? wr_ok : rd_ok;
+        group_elig[g][i] = base_ok[i] && (dir_write ? wr_in : rd_in);
+      end
+    end
+  end
+
+  // BLOCKED CANDIDATES
+  // An entry one bypass below the limit is blocked while a hit to its bank waits in the issue
+  // registers, because that hit's increment reaches the view only in the next cycle.
+  logic [QUEUE_DEPTH-1:0] blocked;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      blocked[i] = policy_blocked[i] || (!cur_fwd[i] && (ref_col_block[cur_view[i].bank] ||
+          (policy_near_blocked[i] && issue_hit_bank[cur_view[i].bank])));
+    end
+  end
 
   // COLUMN SEARCH
   // Sixteen searches find the oldest eligible entry of each bank group and port for reads, and of
   // each bank for writes. The first pick is the oldest candidate, the second the oldest one in
   // another bank group (and another port for reads), both by position compares between the
   // candidates.
-  logic    [QUEUE_DEPTH-1:0]                cur_elig;
-  logic    [QUEUE_DEPTH-1:0][COL_SLOTS-1:0] cur_slot_ok;
-  q_view_t [QUEUE_DEPTH-1:0]                cur_view;
+  // Fields a cell carries to the pick
+  typedef struct packed {
+    logic [QIDX_W-1:0]    idx;
+    logic [QIDX_W-1:0]    ptr;
+    logic [COL_SLOTS-1:0] slot_ok;
+    logic                 fwd;
+    logic [PORT_W-1:0]    port;
+    bank_t                bank;
+    col_t                 col;
+    logic                 ap_bank;
+    logic                 ap_switch;
+  } cand_t;
 
-  assign cur_elig    = dir_write ? wr_elig : rd_elig;
-  assign cur_slot_ok = dir_write ? wr_slot_ok : rd_slot_ok;
-  assign cur_view    = dir_write ? wq_view : rq_view;
-
-  logic  [CELLS-1:0]                cell_valid;
-  logic  [CELLS-1:0][   QIDX_W-1:0] cell_idx;
-  logic  [CELLS-1:0][COL_SLOTS-1:0] cell_slot_ok;
-  logic  [CELLS-1:0]                cell_fwd;
-  bank_t [CELLS-1:0]                cell_bank;
-  col_t  [CELLS-1:0]                cell_col;
+  logic [CELLS-1:0] cell_valid;
+  cand_t [CELLS-1:0] cand;
 
   // Write cells are per bank because a blocked candidate empties its cell for the cycle. With
   // cells per port, a younger write of another port could then pass an older write to its block.
@@ -118,27 +143,26 @@ module sbm_sched_col_pick
 
     always_comb begin
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        member[i] = cur_elig[i] && cur_view[i].bank[BANK_W-1:BA_W] == BG_W'(Group) &&
-            cell_key[i] == PORT_W'(Key);
+        member[i] = group_elig[Group][i] && cell_key[i] == PORT_W'(Key);
       end
-      first = lowest_one(member);
+      first   = lowest_one(member);
 
-      cell_idx[c]     = '0;
-      cell_slot_ok[c] = '0;
-      cell_fwd[c]     = 1'b0;
-      cell_bank[c]    = '0;
-      cell_col[c]     = '0;
+      cand[c] = '0;
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
         if (first[i]) begin
-          cell_idx[c]     = cell_idx[c] | QIDX_W'(i);
-          cell_slot_ok[c] = cell_slot_ok[c] | cur_slot_ok[i];
-          cell_fwd[c]     = cell_fwd[c] | (!dir_write && cur_view[i].fwd);
-          cell_bank[c]    = cell_bank[c] | cur_view[i].bank;
-          cell_col[c]     = cell_col[c] | cur_view[i].col;
+          cand[c].idx     = cand[c].idx | QIDX_W'(i);
+          cand[c].ptr     = cand[c].ptr | cur_view[i].ptr;
+          cand[c].slot_ok = cand[c].slot_ok | group_slot_ok[Group][i];
+          cand[c].fwd     = cand[c].fwd | cur_fwd[i];
+          cand[c].port    = cand[c].port | cur_view[i].port;
+          cand[c].bank    = cand[c].bank | cur_view[i].bank;
+          cand[c].col     = cand[c].col | cur_view[i].col;
         end
       end
+      cand[c].ap_bank   = policy_ap_bank[cand[c].bank];
+      cand[c].ap_switch = policy_ap_switch[cand[c].bank];
       // A blocked candidate drops out of this cycle instead of passing the search to the next one.
-      cell_valid[c] = (|member) && !(|(first & policy_blocked));
+      cell_valid[c]     = (|member) && !(|(first & blocked));
     end
   end
 
@@ -153,7 +177,7 @@ module sbm_sched_col_pick
   always_comb begin
     for (int c = 0; c < CELLS; c++) begin
       for (int d = 0; d < CELLS; d++) begin
-        older[c][d]   = cell_idx[c] < cell_idx[d];
+        older[c][d] = cand[c].idx < cand[d].idx;
         pair_ok[c][d] = c / NUM_PORTS != d / NUM_PORTS &&
             (dir_write || c % NUM_PORTS != d % NUM_PORTS);
       end
@@ -182,52 +206,33 @@ module sbm_sched_col_pick
   end
 
   // PICK FIELDS
-  typedef struct packed {
-    logic                 valid;
-    logic [QIDX_W-1:0]    idx;
-    logic [COL_SLOTS-1:0] slot_ok;
-    logic                 fwd;
-    bank_t                bank;
-    col_t                 col;
-  } pick_t;
-
-  pick_t pick_a;
-  pick_t pick_b;
+  logic  pick_a_valid;
+  logic  pick_b_valid;
+  cand_t pick_a;
+  cand_t pick_b;
 
   always_comb begin
+    pick_a_valid = |first_pick;
+    pick_b_valid = |second_pick;
     pick_a = '0;
     pick_b = '0;
     for (int c = 0; c < CELLS; c++) begin
-      if (first_pick[c]) begin
-        pick_a.valid   = 1'b1;
-        pick_a.idx     = pick_a.idx | cell_idx[c];
-        pick_a.slot_ok = pick_a.slot_ok | cell_slot_ok[c];
-        pick_a.fwd     = pick_a.fwd | cell_fwd[c];
-        pick_a.bank    = pick_a.bank | cell_bank[c];
-        pick_a.col     = pick_a.col | cell_col[c];
-      end
-      if (second_pick[c]) begin
-        pick_b.valid   = 1'b1;
-        pick_b.idx     = pick_b.idx | cell_idx[c];
-        pick_b.slot_ok = pick_b.slot_ok | cell_slot_ok[c];
-        pick_b.fwd     = pick_b.fwd | cell_fwd[c];
-        pick_b.bank    = pick_b.bank | cell_bank[c];
-        pick_b.col     = pick_b.col | cell_col[c];
-      end
+      if (first_pick[c]) pick_a = pick_a | cand[c];
+      if (second_pick[c]) pick_b = pick_b | cand[c];
     end
   end
 
   // SLOT ASSIGNMENT
   // The older pick takes slot 0 when both fit that way round, else the picks swap slots. A
   // second pick that fits no free slot, or lacks credit, waits for a later cycle.
-  logic        second_allowed;
-  logic        a_valid;
-  logic        b_valid;
-  logic        a_slot;
-  pick_t       slot_pick      [COL_SLOTS];
+  logic  second_allowed;
+  logic  a_valid;
+  logic  b_valid;
+  logic  a_slot;
+  cand_t slot_pick      [COL_SLOTS];
 
   always_comb begin
-    second_allowed = pick_b.valid;
+    second_allowed = pick_b_valid;
     if (!dir_write) begin
       if (!tag_ok2) second_allowed = 1'b0;
       if (pick_a.fwd && pick_b.fwd && !fwd_ok2) second_allowed = 1'b0;
@@ -237,7 +242,7 @@ module sbm_sched_col_pick
 
     // Blocking every column is applied here rather than per entry, to keep its fan-out off the
     // search.
-    a_valid = pick_a.valid && !end_now && !col_block_all;
+    a_valid = pick_a_valid && !end_now && !col_block_all;
     b_valid = a_valid && second_allowed;
     a_slot  = !pick_a.slot_ok[0];
     if (b_valid) begin
@@ -252,17 +257,26 @@ module sbm_sched_col_pick
 
     slot_pick[0] = '0;
     slot_pick[1] = '0;
-    if (a_valid) slot_pick[a_slot] = pick_a;
-    if (b_valid) slot_pick[!a_slot] = pick_b;
+    slot_valid   = '0;
+    if (a_valid) begin
+      slot_pick[a_slot]  = pick_a;
+      slot_valid[a_slot] = 1'b1;
+    end
+    if (b_valid) begin
+      slot_pick[!a_slot]  = pick_b;
+      slot_valid[!a_slot] = 1'b1;
+    end
     pick_count = {1'b0, a_valid} + {1'b0, b_valid};
   end
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_out
-    assign slot_valid[s] = slot_pick[s].valid;
-    assign slot_idx[s]   = slot_pick[s].idx;
-    assign slot_fwd[s]   = slot_pick[s].fwd;
-    assign slot_bank[s]  = slot_pick[s].bank;
-    assign slot_col[s]   = slot_pick[s].col;
+    assign slot_ptr[s]       = slot_pick[s].ptr;
+    assign slot_fwd[s]       = slot_pick[s].fwd;
+    assign slot_port[s]      = slot_pick[s].port;
+    assign slot_bank[s]      = slot_pick[s].bank;
+    assign slot_col[s]       = slot_pick[s].col;
+    assign slot_ap_bank[s]   = slot_pick[s].ap_bank;
+    assign slot_ap_switch[s] = slot_pick[s].ap_switch;
   end
 
 endmodule

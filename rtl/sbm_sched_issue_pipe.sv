@@ -1,40 +1,35 @@
-// Command and write-data pipeline behind the picks of one pseudo-channel.
+// Command and write-data pipeline behind the issue registers of one pseudo-channel.
 module sbm_sched_issue_pipe
   import sbm_pkg::*;
 #(
     parameter int unsigned PC_ID = 0,
     parameter int unsigned WDATA_DELAY_MAX = 16
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic          [         T_W-1:0]                 wl,
-    input  logic                                             dir_write,
-    input  logic          [   COL_SLOTS-1:0]                 pick_valid,
-    input  logic          [   COL_SLOTS-1:0]                 pick_fwd,
-    input  bank_t         [   COL_SLOTS-1:0]                 pick_bank,
-    input  col_t          [   COL_SLOTS-1:0]                 pick_col,
-    input  logic          [   COL_SLOTS-1:0]                 pick_ap,
-    input  row_cmd_t                                         sched_row_cmd,
-    /* verilator lint_off UNUSEDSIGNAL */  // payload fields of the other direction
-    input  q_issue_t      [   COL_SLOTS-1:0]                 rq_issue,
-    input  q_issue_t      [   COL_SLOTS-1:0]                 wq_issue,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic          [       T_W-1:0]                 wl,
+    /* verilator lint_off UNUSEDSIGNAL */  // pointers, ports
+    input  col_issue_t    [ COL_SLOTS-1:0]                 sched_col_issue,
+    input  row_cmd_t                                       sched_row_issue,
+    input  q_issue_t      [ COL_SLOTS-1:0]                 rq_issue,
+    input  q_issue_t      [ COL_SLOTS-1:0]                 wq_issue,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [   COL_SLOTS-1:0][AXI_DATA_W-1:0] wq_wbuf_data,
-    input  logic          [   COL_SLOTS-1:0][AXI_STRB_W-1:0] wq_wbuf_strb,
-    output logic          [   COL_SLOTS-1:0]                 wbuf_busy,
-    output wbuf_read_t    [   COL_SLOTS-1:0]                 sched_wbuf_read,
-    output logic          [   COL_SLOTS-1:0]                 fire_write,
-    output logic          [   COL_SLOTS-1:0]                 fwd_s1,  // a forwarded read takes its data
-    output row_cmd_t                                         pc_row_cmd,
-    output col_cmd_t      [   COL_SLOTS-1:0]                 pc_col_cmd,
-    output wrdata_phase_t [  NUM_PHASES-1:0]                 pc_wrdata,
-    output rd_issue_t     [   COL_SLOTS-1:0]                 pc_rd_issue,
-    output logic          [   COL_SLOTS-1:0][AXI_DATA_W-1:0] pc_fwd_data,
-    output logic                                             pipe_empty,
-    output logic                                             row_pipe_empty
+    input  logic          [ COL_SLOTS-1:0][AXI_DATA_W-1:0] wq_wbuf_data,
+    input  logic          [ COL_SLOTS-1:0][AXI_STRB_W-1:0] wq_wbuf_strb,
+    output logic          [ COL_SLOTS-1:0]                 wbuf_busy,
+    output wbuf_read_t    [ COL_SLOTS-1:0]                 sched_wbuf_read,
+    output logic          [ COL_SLOTS-1:0]                 fire_write,
+    output logic          [ COL_SLOTS-1:0]                 fwd_s1,
+    output row_cmd_t                                       pc_row_cmd,
+    output col_cmd_t      [ COL_SLOTS-1:0]                 pc_col_cmd,
+    output wrdata_phase_t [NUM_PHASES-1:0]                 pc_wrdata,
+    output rd_issue_t     [ COL_SLOTS-1:0]                 pc_rd_issue,
+    output logic          [ COL_SLOTS-1:0][AXI_DATA_W-1:0] pc_fwd_data,
+    output logic                                           pipe_empty,
+    output logic                                           row_pipe_empty
 );
 
-  // COMMAND PIPELINE, STAGE 1 (PAYLOAD READ)
+  // COMMAND PIPELINE, STAGE 1 (PAYLOAD)
   typedef struct packed {
     logic  valid;
     logic  write;
@@ -54,15 +49,15 @@ module sbm_sched_issue_pipe
     end else begin
       for (int s = 0; s < COL_SLOTS; s++) begin
         col_s1[s] <= '{
-            valid: pick_valid[s],
-            write: dir_write,
-            fwd: pick_fwd[s],
-            bank: pick_bank[s],
-            col: pick_col[s],
-            ap: pick_ap[s]
+            valid: sched_col_issue[s].valid,
+            write: sched_col_issue[s].write,
+            fwd: sched_col_issue[s].fwd && !sched_col_issue[s].write,
+            bank: sched_col_issue[s].bank,
+            col: sched_col_issue[s].col,
+            ap: sched_col_issue[s].ap
         };
       end
-      row_s1 <= sched_row_cmd;
+      row_s1 <= sched_row_issue;
     end
   end
 
@@ -91,10 +86,14 @@ module sbm_sched_issue_pipe
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_line
     logic write_s1;
+    logic write_issue;
     assign write_s1 = col_s1[s].valid && col_s1[s].write;
+    assign write_issue = sched_col_issue[s].valid && sched_col_issue[s].write;
 
-    // The port is taken next cycle by the entry about to fire or by a write that enters at one.
-    assign wbuf_busy[s] = line_valid_q[s][2] || (write_s1 && data_delay[s] == DELAY_W'(1));
+    // A forwarded read of this cycle's search takes the port two cycles on, so the port is busy
+    // for it when a write fires then from the line, from stage 1 or from the issue registers.
+    assign wbuf_busy[s] = line_valid_q[s][3] || (write_s1 && data_delay[s] == DELAY_W'(2)) ||
+        (write_issue && data_delay[s] == DELAY_W'(1));
 
     always_comb begin
       if (write_s1 && data_delay[s] == '0) begin

@@ -1,4 +1,4 @@
-// Issue loop of one pseudo-channel: column and row picks, batching and the command pipeline.
+// Issue loop of one pseudo-channel: registered searches, batching and the command pipeline.
 module sbm_scheduler
   import sbm_pkg::*;
 #(
@@ -6,7 +6,7 @@ module sbm_scheduler
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // batching fields, WL and tCCD_S only
+    /* verilator lint_off UNUSEDSIGNAL */  // batching fields and the timing set only
     input  cfg_t                                             cfg,
     input  q_view_t       [ QUEUE_DEPTH-1:0]                 rq_view,
     input  q_view_t       [ QUEUE_DEPTH-1:0]                 wq_view,
@@ -17,30 +17,27 @@ module sbm_scheduler
     input  raw_resp_t     [INSERT_LANES-1:0]                 wq_raw_resp,
     input  bank_ready_t   [   NUM_BANKS-1:0]                 timing_bank_ready,
     input  pwr_pc_ctrl_t                                     pwr_pc_ctrl,
+    input  ref_req_t                                         refresh_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [    QCOUNT_W-1:0]                 rq_count,
     input  logic          [    QCOUNT_W-1:0]                 wq_count,
-    input  wr_tag_t       [   COL_SLOTS-1:0]                 wq_wr_tag,
-    output q_pick_t       [   COL_SLOTS-1:0]                 sched_rq_pick,
-    output q_pick_t       [   COL_SLOTS-1:0]                 sched_wq_pick,
     output wbuf_read_t    [   COL_SLOTS-1:0]                 sched_wbuf_read,
     input  logic          [   COL_SLOTS-1:0][AXI_DATA_W-1:0] wq_wbuf_data,
     input  logic          [   COL_SLOTS-1:0][AXI_STRB_W-1:0] wq_wbuf_strb,
+    input  logic                                             timing_faw_ok_after_act,
     input  logic                                             timing_prea_ok,
     input  logic                                             timing_refab_ok,
     input  logic                                             timing_all_closed,
-    input  ref_req_t                                         refresh_req,
     input  bank_mask_t                                       refresh_urgent,
-    output row_cmd_t                                         sched_row_cmd,
-    output col_cmd_t      [   COL_SLOTS-1:0]                 sched_col_cmd,
     output logic                                             sched_idle,
     input  logic          [ QUEUE_DEPTH-1:0]                 policy_blocked,
+    input  logic          [ QUEUE_DEPTH-1:0]                 policy_near_blocked,
+    input  bank_mask_t                                       policy_ap_bank,
+    input  bank_mask_t                                       policy_ap_switch,
     input  bank_mask_t                                       policy_pre_want,
-    input  logic          [   COL_SLOTS-1:0]                 policy_col_ap,
-    output col_pick_t     [   COL_SLOTS-1:0]                 sched_col_pick,
+    output col_issue_t    [   COL_SLOTS-1:0]                 sched_col_issue,
+    output row_cmd_t                                         sched_row_issue,
     output logic                                             sched_dir_write,
-    output logic                                             sched_switch_last,
-    output bank_mask_t                                       sched_ref_close,
     output row_cmd_t                                         pc_row_cmd,
     output col_cmd_t      [   COL_SLOTS-1:0]                 pc_col_cmd,
     output wrdata_phase_t [  NUM_PHASES-1:0]                 pc_wrdata,
@@ -59,6 +56,7 @@ module sbm_scheduler
 
   localparam int unsigned WDATA_DELAY_MAX = 16;  // write-data read delay in cycles, WL up to 60 CK
   localparam int unsigned COUNT_W = QCOUNT_W + 1;
+  localparam int unsigned ROW_PHASE = 2 * PC_ID;
 
   typedef enum logic [1:0] {
     BATCH_WATERMARK = 2'd0,
@@ -68,40 +66,6 @@ module sbm_scheduler
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  // CREDITS
-  logic [CREDIT_W-1:0] tag_credit_q;
-  logic [CREDIT_W-1:0] fwd_credit_q;
-  logic                tag_ok1;
-  logic                tag_ok2;
-  logic                fwd_ok1;
-  logic                fwd_ok2;
-
-  assign tag_ok1 = tag_credit_q != '0;
-  assign tag_ok2 = tag_credit_q > CREDIT_W'(1);
-  assign fwd_ok1 = fwd_credit_q != '0;
-  assign fwd_ok2 = fwd_credit_q > CREDIT_W'(1);
-
-  // BANK STATE
-  bank_mask_t open_bank;
-  bank_mask_t pre_ok_bank;
-  logic       any_open;
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    assign open_bank[b]   = timing_bank_ready[b].open;
-    assign pre_ok_bank[b] = timing_bank_ready[b].open && timing_bank_ready[b].pre_ok;
-  end
-  assign any_open = |open_bank;
-
-  // Log-depth prefix OR, so that no priority chain ripples across a queue
-  function automatic logic [QUEUE_DEPTH-1:0] lowest_one(input logic [QUEUE_DEPTH-1:0] bits);
-    logic [QUEUE_DEPTH-1:0] below;
-    below = bits;
-    for (int unsigned step = 1; step < QUEUE_DEPTH; step = step * 2) begin
-      below = below | (below << step);
-    end
-    return bits & ~(below << 1);
-  endfunction
-
   function automatic bank_t first_bank(input bank_mask_t mask);
     first_bank = '0;
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
@@ -109,89 +73,343 @@ module sbm_scheduler
     end
   endfunction
 
-  // REFRESH AND CLOSE COMMANDS
-  // These come first in the row pick and are known early, so the banks they close can be
-  // taken out of this cycle's column search.
-  logic       ref_all_pending;
-  logic       ref_bank_pending;
-  row_cmd_t   urgent_row_cmd;
-  logic       urgent_row_valid;
-  bank_mask_t col_bank_block;
-  logic       col_block_all;
+  function automatic logic [1:0] count2(input logic [1:0] bits);
+    return {1'b0, bits[0]} + {1'b0, bits[1]};
+  endfunction
 
-  assign ref_all_pending   = refresh_req.valid && refresh_req.all_bank;
-  assign ref_bank_pending  = refresh_req.valid && !refresh_req.all_bank;
-  assign sched_refab_ready = ref_all_pending && !any_open && timing_refab_ok;
+  // ISSUE REGISTERS AND SEARCH DIRECTION
+  logic                       dir_write_q;
+  col_issue_t [COL_SLOTS-1:0] col_issue_q;
+  col_issue_t [COL_SLOTS-1:0] col_issue_d;
+  row_cmd_t                   row_issue_q;
+  row_cmd_t                   row_issue_d;
+
+  assign sched_col_issue = col_issue_q;
+  assign sched_row_issue = row_issue_q;
+
+  // ISSUE DECODE
+  logic       [COL_SLOTS-1:0] issue_read;  // read-queue entry, forwarded or not
+  logic       [COL_SLOTS-1:0] issue_write;
+  logic       [COL_SLOTS-1:0] issue_fwd;
+  logic       [COL_SLOTS-1:0] issue_dram;
+  logic                       issue_act;
+  logic                       issue_pre;
+  logic                       issue_prea;
+  logic                       issue_refpb;
+  logic                       issue_refab;
+  logic                       issue_activate;  // ACT or REFPB, both count for tRRD and tFAW
+  logic                       issue_any;
+  bank_mask_t                 issue_row_bank;  // ACT, PRE or REFPB
+  bank_mask_t                 issue_ap_bank;
+  bank_mask_t                 issue_hit_bank;  // column of the search direction
+  logic       [          1:0] issue_reads;
+  logic       [          1:0] issue_writes;
+  logic       [          1:0] issue_fwds;
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_issue_decode
+    assign issue_read[s]  = col_issue_q[s].valid && !col_issue_q[s].write;
+    assign issue_write[s] = col_issue_q[s].valid && col_issue_q[s].write;
+    assign issue_fwd[s]   = issue_read[s] && col_issue_q[s].fwd;
+    assign issue_dram[s]  = col_issue_q[s].valid && !col_issue_q[s].fwd;
+  end
+
+  assign issue_act      = row_issue_q.cmd == ROW_ACT;
+  assign issue_pre      = row_issue_q.cmd == ROW_PRE;
+  assign issue_prea     = row_issue_q.cmd == ROW_PREA;
+  assign issue_refpb    = row_issue_q.cmd == ROW_REFPB;
+  assign issue_refab    = row_issue_q.cmd == ROW_REFAB;
+  assign issue_activate = issue_act || issue_refpb;
+  assign issue_any      = row_issue_q.cmd != ROW_NOP || (|issue_read) || (|issue_write);
+  assign issue_reads    = count2(issue_read);
+  assign issue_writes   = count2(issue_write);
+  assign issue_fwds     = count2(issue_fwd);
 
   always_comb begin
-    sched_ref_close = '0;
-    if (ref_all_pending) sched_ref_close = '1;
-    else if (ref_bank_pending) sched_ref_close[refresh_req.bank] = 1'b1;
+    issue_row_bank = '0;
+    issue_ap_bank  = '0;
+    issue_hit_bank = '0;
+    if (issue_act || issue_pre || issue_refpb) issue_row_bank[row_issue_q.bank] = 1'b1;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (issue_dram[s]) begin
+        if (col_issue_q[s].ap) issue_ap_bank[col_issue_q[s].bank] = 1'b1;
+        if (col_issue_q[s].write == dir_write_q) issue_hit_bank[col_issue_q[s].bank] = 1'b1;
+      end
+    end
+  end
+
+  // ENTRIES IN THE ISSUE REGISTERS
+  // Their issued marks reach the views one cycle later, so they are left out by pointer.
+  logic [QUEUE_DEPTH-1:0] rq_taken;
+  logic [QUEUE_DEPTH-1:0] wq_taken;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      rq_taken[i] = 1'b0;
+      wq_taken[i] = 1'b0;
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        if (issue_read[s] && rq_view[i].ptr == col_issue_q[s].ptr) rq_taken[i] = 1'b1;
+        if (issue_write[s] && wq_view[i].ptr == col_issue_q[s].ptr) wq_taken[i] = 1'b1;
+      end
+    end
+  end
+
+  // TIMING FLAGS
+  // Commands of the issue registers and of this search are 2, 4 or 6 CK apart on the column slots
+  // (index 0, 1, 2) and 4 CK apart on the row slot. The timing registers only change while the
+  // DRAM is idle, so these compares are registered.
+  localparam int unsigned GAPS = 3;
+
+  typedef struct packed {
+    logic [GAPS-1:0] ccd_s;
+    logic [GAPS-1:0] ccd_l;
+    logic [GAPS-1:0] wtr_s;  // write to read, from the command
+    logic [GAPS-1:0] wtr_l;
+    logic [GAPS-1:0] rtw;
+    logic rrd_s;
+    logic rrd_l;
+    logic [COL_SLOTS-1:0] rtp;  // read in slot s to PRE in the next row slot
+    logic [COL_SLOTS-1:0] wr_pre;  // write in slot s to PRE in the next row slot
+    logic two_columns;  // tCCD_S between the two slots of one cycle
+  } gap_ok_t;
+
+  gap_ok_t gap_ok_d;
+  gap_ok_t gap_ok_q;
+
+  always_comb begin
+    logic [T_W+1:0] write_span;
+    write_span = (T_W + 2)'(cfg.timing.wl) + (T_W + 2)'(2);
+    for (int k = 0; k < GAPS; k++) begin
+      logic [T_W+1:0] gap;
+      gap               = (T_W + 2)'(2 + 2 * k);
+      gap_ok_d.ccd_s[k] = (T_W + 2)'(cfg.timing.ccd_s) <= gap;
+      gap_ok_d.ccd_l[k] = (T_W + 2)'(cfg.timing.ccd_l) <= gap;
+      gap_ok_d.wtr_s[k] = write_span + (T_W + 2)'(cfg.timing.wtr_s) <= gap;
+      gap_ok_d.wtr_l[k] = write_span + (T_W + 2)'(cfg.timing.wtr_l) <= gap;
+      gap_ok_d.rtw[k]   = (T_W + 2)'(cfg.timing.rtw) <= gap;
+    end
+    gap_ok_d.rrd_s = cfg.timing.rrd_s <= T_W'(4);
+    gap_ok_d.rrd_l = cfg.timing.rrd_l <= T_W'(4);
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      logic [T_W+1:0] gap;
+      gap                = (T_W + 2)'(4 + ROW_PHASE - 2 * s - PC_ID);
+      gap_ok_d.rtp[s]    = (T_W + 2)'(cfg.timing.rtp) <= gap;
+      gap_ok_d.wr_pre[s] = write_span + (T_W + 2)'(cfg.timing.wr) <= gap;
+    end
+    gap_ok_d.two_columns = cfg.timing.ccd_s <= T_W'(2);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_ok_q <= '0;
+    end else begin
+      gap_ok_q <= gap_ok_d;
+    end
+  end
+
+  // COLUMN READINESS PER BANK GROUP
+  // The columns of the issue registers constrain this search's columns by tCCD, tWTR and tRTW.
+  logic [NUM_BG-1:0][COL_SLOTS-1:0] group_rd_ok;
+  logic [NUM_BG-1:0][COL_SLOTS-1:0] group_wr_ok;
+
+  always_comb begin
+    for (int g = 0; g < NUM_BG; g++) begin
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        group_rd_ok[g][s] = 1'b1;
+        group_wr_ok[g][s] = 1'b1;
+        for (int p = 0; p < COL_SLOTS; p++) begin
+          logic [1:0] k;
+          logic same;
+          logic ccd;
+          k    = 2'(s - p + 1);
+          same = col_issue_q[p].bank[BANK_W-1:BA_W] == BG_W'(g);
+          ccd  = same ? gap_ok_q.ccd_l[k] : gap_ok_q.ccd_s[k];
+          if (issue_dram[p]) begin
+            if (!ccd) begin
+              group_rd_ok[g][s] = 1'b0;
+              group_wr_ok[g][s] = 1'b0;
+            end
+            if (col_issue_q[p].write && !(same ? gap_ok_q.wtr_l[k] : gap_ok_q.wtr_s[k])) begin
+              group_rd_ok[g][s] = 1'b0;
+            end
+            if (!col_issue_q[p].write && !gap_ok_q.rtw[k]) group_wr_ok[g][s] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // BANK READINESS AFTER THE ISSUE REGISTERS
+  // A bank given ACT, PRE, REFPB or a column with auto-precharge takes nothing in this search,
+  // and PREA or REFAB closes every bank.
+  logic       [NUM_BG-1:0] group_act_ok;
+  bank_mask_t              bank_settling;
+  bank_mask_t              open_bank;
+  bank_mask_t              act_ok;
+  bank_mask_t              ref_ok;
+  bank_mask_t              pre_ok;
+  logic                    any_open;
+
+  for (genvar g = 0; g < NUM_BG; g++) begin : g_group_act
+    logic same;
+    assign same = row_issue_q.bank[BANK_W-1:BA_W] == BG_W'(g);
+    assign group_act_ok[g] = !issue_activate ||
+        (timing_faw_ok_after_act && (same ? gap_ok_q.rrd_l : gap_ok_q.rrd_s));
   end
 
   always_comb begin
-    urgent_row_cmd   = '{cmd: ROW_NOP, bank: '0, row: '0};
-    urgent_row_valid = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic col_pre_gap;
+      bank_settling[b] = issue_row_bank[b] || issue_ap_bank[b] || issue_prea || issue_refab;
+      open_bank[b] = timing_bank_ready[b].open;
+      col_pre_gap = 1'b1;
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        if (issue_dram[s] && col_issue_q[s].bank == bank_t'(b)) begin
+          if (!(col_issue_q[s].write ? gap_ok_q.wr_pre[s] : gap_ok_q.rtp[s])) col_pre_gap = 1'b0;
+        end
+      end
+      act_ok[b] = timing_bank_ready[b].act_ok && !bank_settling[b] && group_act_ok[b/BANKS_PER_BG];
+      ref_ok[b] = timing_bank_ready[b].ref_ok && !bank_settling[b] && group_act_ok[b/BANKS_PER_BG];
+      pre_ok[b] = timing_bank_ready[b].open && timing_bank_ready[b].pre_ok && !bank_settling[b] &&
+          col_pre_gap;
+    end
+  end
+
+  assign any_open = |open_bank;
+
+  // CREDITS
+  // Each counter already holds what the issue registers of the previous cycles took, and the
+  // search takes off what the current issue registers use.
+  logic [CREDIT_W-1:0] tag_credit_q;
+  logic [CREDIT_W-1:0] fwd_credit_q;
+  logic                tag_ok1;
+  logic                tag_ok2;
+  logic                fwd_ok1;
+  logic                fwd_ok2;
+
+  assign tag_ok1 = tag_credit_q > CREDIT_W'(issue_reads);
+  assign tag_ok2 = tag_credit_q > CREDIT_W'(issue_reads) + CREDIT_W'(1);
+  assign fwd_ok1 = fwd_credit_q > CREDIT_W'(issue_fwds);
+  assign fwd_ok2 = fwd_credit_q > CREDIT_W'(issue_fwds) + CREDIT_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_credit_q <= CREDIT_W'(RR_TAG_DEPTH);
+      fwd_credit_q <= CREDIT_W'(RR_FWD_DEPTH);
+    end else begin
+      tag_credit_q <= tag_credit_q + CREDIT_W'(rr_tag_credit) - CREDIT_W'(issue_reads);
+      fwd_credit_q <= fwd_credit_q + CREDIT_W'(rr_fwd_credit) - CREDIT_W'(issue_fwds);
+    end
+  end
+
+  // REFRESH AND CLOSE COMMANDS
+  // The request still shows a refresh that sits in the issue registers, so it is dropped for that
+  // cycle. These commands come first in the row search and are known early, so the banks they
+  // close are taken out of this cycle's column search.
+  logic       ref_masked;
+  logic       ref_all_pending;
+  logic       ref_bank_pending;
+  bank_mask_t ref_close;
+  logic       prea_ok;
+  logic       ref_pre_now;
+  logic       ref_bank_now;
+  row_cmd_t   urgent_row_cmd;
+
+  assign ref_masked        = issue_refpb || issue_refab;
+  assign ref_all_pending   = refresh_req.valid && refresh_req.all_bank && !ref_masked;
+  assign ref_bank_pending  = refresh_req.valid && !refresh_req.all_bank && !ref_masked;
+  assign prea_ok           = timing_prea_ok && !issue_any;
+  assign sched_refab_ready = ref_all_pending && !any_open && timing_refab_ok && !issue_any;
+  assign ref_close         = ref_all_pending ? '1 : ref_bank_pending ? refresh_req.bank_mask : '0;
+  assign ref_pre_now       = |(refresh_req.bank_mask & open_bank & pre_ok);
+  assign ref_bank_now      = |(refresh_req.bank_mask & ~open_bank & ref_ok);
+
+  always_comb begin
+    urgent_row_cmd = '{cmd: ROW_NOP, bank: '0, row: '0};
     if (ref_all_pending) begin
       if (any_open) begin
-        if (timing_prea_ok) urgent_row_cmd.cmd = ROW_PREA;
+        if (prea_ok) urgent_row_cmd.cmd = ROW_PREA;
       end else if (sched_refab_ready && peer_refab_ready) begin
         urgent_row_cmd.cmd = ROW_REFAB;
       end
     end else if (ref_bank_pending) begin
       urgent_row_cmd.bank = refresh_req.bank;
-      if (open_bank[refresh_req.bank]) begin
-        if (pre_ok_bank[refresh_req.bank]) urgent_row_cmd.cmd = ROW_PRE;
-      end else if (timing_bank_ready[refresh_req.bank].ref_ok) begin
-        urgent_row_cmd.cmd = ROW_REFPB;
-      end
+      if (ref_pre_now) urgent_row_cmd.cmd = ROW_PRE;
+      else if (ref_bank_now) urgent_row_cmd.cmd = ROW_REFPB;
     end
     if (urgent_row_cmd.cmd == ROW_NOP && pwr_pc_ctrl.close_all && any_open) begin
-      if (timing_prea_ok) begin
+      if (prea_ok) begin
         urgent_row_cmd.cmd = ROW_PREA;
-      end else if (|pre_ok_bank) begin
+      end else if (|pre_ok) begin
         urgent_row_cmd.cmd  = ROW_PRE;
-        urgent_row_cmd.bank = first_bank(pre_ok_bank);
+        urgent_row_cmd.bank = first_bank(pre_ok);
       end
     end
-    urgent_row_valid = urgent_row_cmd.cmd != ROW_NOP;
   end
 
-  // Columns are blocked from the same terms as the refresh command above, formed per bank, so
-  // that the refresh request does not pass through the readiness of its target bank first. A
-  // close for power-down blocks every column anyway.
-  logic prea_for_refresh;
-  logic refab_now;
+  // Columns are blocked from the same terms as the refresh command above, formed per bank. The
+  // refresh block drops a candidate after the per-cell search rather than before it, so the
+  // refresh request stays off the front of the search. A close for power-down blocks every column.
+  logic       col_block_all;
+  bank_mask_t ref_col_block;
 
-  assign prea_for_refresh = any_open && timing_prea_ok;
-  assign refab_now        = !any_open && sched_refab_ready && peer_refab_ready;
-  assign col_block_all    = pwr_pc_ctrl.hold || pwr_pc_ctrl.close_all ||
-      (ref_all_pending && (prea_for_refresh || refab_now));
+  assign col_block_all = pwr_pc_ctrl.hold || pwr_pc_ctrl.close_all || (ref_all_pending &&
+      (any_open ? prea_ok : sched_refab_ready && peer_refab_ready));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_col_block
-    assign col_bank_block[b] = ref_bank_pending && refresh_req.bank == bank_t'(b) &&
-        (open_bank[b] ? pre_ok_bank[b] : timing_bank_ready[b].ref_ok);
+    assign ref_col_block[b] = ref_bank_pending && refresh_req.bank_mask[b] &&
+        (open_bank[b] ? pre_ok[b] : ref_ok[b]);
+  end
+
+  logic [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_rd_ok;
+  logic [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_wr_ok;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_ok
+    assign bank_rd_ok[b] = timing_bank_ready[b].rd_ok & group_rd_ok[b/BANKS_PER_BG] &
+        {COL_SLOTS{!bank_settling[b]}};
+    assign bank_wr_ok[b] = timing_bank_ready[b].wr_ok & group_wr_ok[b/BANKS_PER_BG] &
+        {COL_SLOTS{!bank_settling[b]}};
   end
 
   // BATCH STATE
   // A read counts as eligible for batching when it is queued, unissued and not waiting on a
   // write. Timing, hits and credits do not matter here, so a read held back only by tWTR or an
-  // ACT still keeps the read direction.
-  logic                          dir_write_q;
+  // ACT still keeps the read direction. The counters hold the issued columns, and the issue
+  // registers are added here.
   batch_kind_e                   kind_q;
   logic        [   QCOUNT_W-1:0] rd_batch_q;  // reads since the read batch began, saturating
   logic        [   QCOUNT_W-1:0] wr_batch_q;  // writes in this write batch, saturating
   logic        [   QCOUNT_W-1:0] pending_wr_q;  // unissued writes in the queue
   logic        [QUEUE_DEPTH-1:0] awaited_q;  // write tags that reads wait on
+  logic        [QUEUE_DEPTH-1:0] issue_tags;
   logic                          raw_any;
   logic                          rd_queued;
   logic                          rd_ready_any;
+  count_t                        reads_done;
+  count_t                        writes_done;
+  count_t                        writes_left;
 
-  assign raw_any         = |awaited_q;
+  always_comb begin
+    issue_tags = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (issue_write[s]) issue_tags[col_issue_q[s].ptr] = 1'b1;
+    end
+  end
+
+  logic [QUEUE_DEPTH-1:0] rd_ready;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_rd_ready
+    assign rd_ready[i] = rq_view[i].valid && rq_view[i].ready && !rq_taken[i];
+  end
+
+  assign rd_ready_any    = |rd_ready;
+  assign raw_any         = |(awaited_q & ~issue_tags);
   assign rd_queued       = rq_count != '0;
   assign sched_dir_write = dir_write_q;
+  assign reads_done      = count_t'(rd_batch_q) + count_t'(issue_reads);
+  assign writes_done     = count_t'(wr_batch_q) + count_t'(issue_writes);
+  assign writes_left     = count_t'(pending_wr_q) - count_t'(issue_writes);
 
-  // BATCH END, AFTER K COLUMNS OF THIS CYCLE
+  // BATCH END, AFTER K COLUMNS OF THIS SEARCH
   // Each end rule is evaluated for zero, one and two picks from registered state only. An end
   // with zero picks stops the cycle's columns, otherwise the pick count selects the result.
   // Nothing is eligible under hold, so the direction is frozen then.
@@ -202,25 +420,23 @@ module sbm_scheduler
     for (int k = 0; k < 3; k++) begin
       count_t reads;
       count_t writes;
-      count_t pending;
       logic   read_guard;
       logic   watermark;
       logic   idle;
-      reads = count_t'(rd_batch_q) + count_t'(k);
-      writes = count_t'(wr_batch_q) + count_t'(k);
-      pending = count_t'(pending_wr_q);
+      reads = reads_done + count_t'(k);
+      writes = writes_done + count_t'(k);
       read_guard = reads >= count_t'(cfg.min_read_batch) || !rd_ready_any;
-      watermark = pending >= count_t'(cfg.wq_high);
-      idle = !rd_ready_any && pending != '0;
+      watermark = writes_left >= count_t'(cfg.wq_high);
+      idle = !rd_ready_any && writes_left != '0;
       if (!dir_write_q) begin
         batch_end[k] = read_guard && (watermark || raw_any || idle);
         next_kind[k] = watermark ? BATCH_WATERMARK : raw_any ? BATCH_RAW : BATCH_IDLE;
       end else begin
-        batch_end[k] = pending <= count_t'(k) ||
+        batch_end[k] = writes_left <= count_t'(k) ||
             (rd_queued && writes >= count_t'(cfg.max_write_batch));
         case (kind_q)
           BATCH_WATERMARK: begin
-            if (pending <= count_t'(cfg.wq_low) + count_t'(k)) batch_end[k] = 1'b1;
+            if (writes_left <= count_t'(cfg.wq_low) + count_t'(k)) batch_end[k] = 1'b1;
           end
           BATCH_RAW: begin
             if (!raw_any) batch_end[k] = 1'b1;
@@ -238,47 +454,58 @@ module sbm_scheduler
   logic last_write;
 
   assign last_write = (kind_q == BATCH_WATERMARK &&
-                       count_t'(pending_wr_q) == count_t'(cfg.wq_low) + count_t'(1)) ||
-      (rd_queued && count_t'(wr_batch_q) + count_t'(1) == count_t'(cfg.max_write_batch));
+                       writes_left == count_t'(cfg.wq_low) + count_t'(1)) ||
+      (rd_queued && writes_done + count_t'(1) == count_t'(cfg.max_write_batch));
 
-  // COLUMN PICKS
-  logic [COL_SLOTS-1:0]             wbuf_busy;
-  logic [COL_SLOTS-1:0]             slot_valid;
-  logic [COL_SLOTS-1:0][QIDX_W-1:0] slot_idx;
-  logic [COL_SLOTS-1:0]             slot_fwd;
-  bank_t [COL_SLOTS-1:0]            slot_bank;
-  col_t [COL_SLOTS-1:0]             slot_col;
-  logic [1:0]                       pick_count;
+  // COLUMN SEARCH
+  logic  [COL_SLOTS-1:0]             wbuf_busy;
+  logic  [COL_SLOTS-1:0]             slot_valid;
+  logic  [COL_SLOTS-1:0][QIDX_W-1:0] slot_ptr;
+  logic  [COL_SLOTS-1:0]             slot_fwd;
+  logic  [COL_SLOTS-1:0][PORT_W-1:0] slot_port;
+  bank_t [COL_SLOTS-1:0]             slot_bank;
+  col_t  [COL_SLOTS-1:0]             slot_col;
+  logic  [COL_SLOTS-1:0]             slot_ap_bank;
+  logic  [COL_SLOTS-1:0]             slot_ap_switch;
+  logic  [          1:0]             pick_count;
 
   sbm_sched_col_pick u_col_pick (
-      .dir_write        (dir_write_q),
-      .ccd_s            (cfg.timing.ccd_s),
-      .rq_view          (rq_view),
-      .wq_view          (wq_view),
-      .timing_bank_ready(timing_bank_ready),
-      .policy_blocked   (policy_blocked),
-      .col_bank_block   (col_bank_block),
-      .col_block_all    (col_block_all),
-      .wbuf_busy        (wbuf_busy),
-      .tag_ok1          (tag_ok1),
-      .tag_ok2          (tag_ok2),
-      .fwd_ok1          (fwd_ok1),
-      .fwd_ok2          (fwd_ok2),
-      .end_now          (batch_end[0]),
-      .last_write       (last_write),
-      .slot_valid       (slot_valid),
-      .slot_idx         (slot_idx),
-      .slot_fwd         (slot_fwd),
-      .slot_bank        (slot_bank),
-      .slot_col         (slot_col),
-      .pick_count       (pick_count),
-      .rd_ready_any     (rd_ready_any)
+      .dir_write          (dir_write_q),
+      .two_columns_ok     (gap_ok_q.two_columns),
+      .rq_view            (rq_view),
+      .wq_view            (wq_view),
+      .rq_taken           (rq_taken),
+      .wq_taken           (wq_taken),
+      .bank_rd_ok         (bank_rd_ok),
+      .bank_wr_ok         (bank_wr_ok),
+      .policy_blocked     (policy_blocked),
+      .policy_near_blocked(policy_near_blocked),
+      .issue_hit_bank     (issue_hit_bank),
+      .ref_col_block      (ref_col_block),
+      .policy_ap_bank     (policy_ap_bank),
+      .policy_ap_switch   (policy_ap_switch),
+      .col_block_all      (col_block_all),
+      .wbuf_busy          (wbuf_busy),
+      .tag_ok1            (tag_ok1),
+      .tag_ok2            (tag_ok2),
+      .fwd_ok1            (fwd_ok1),
+      .fwd_ok2            (fwd_ok2),
+      .end_now            (batch_end[0]),
+      .last_write         (last_write),
+      .slot_valid         (slot_valid),
+      .slot_ptr           (slot_ptr),
+      .slot_fwd           (slot_fwd),
+      .slot_port          (slot_port),
+      .slot_bank          (slot_bank),
+      .slot_col           (slot_col),
+      .slot_ap_bank       (slot_ap_bank),
+      .slot_ap_switch     (slot_ap_switch),
+      .pick_count         (pick_count)
   );
 
   logic        switch_now;
   batch_kind_e switch_kind;
 
-  // Two picks at most
   always_comb begin
     case (pick_count)
       2'd0: begin
@@ -296,68 +523,56 @@ module sbm_scheduler
     endcase
   end
 
-  assign sched_switch_last = switch_now && pick_count != 2'd0;
+  // Columns of the search that ends the batch close their page unless the other queue holds a
+  // hit on it.
+  logic [COL_SLOTS-1:0] slot_ap;
 
-  // COLUMN PICK OUTPUTS
-  logic [COL_SLOTS-1:0] pick_read;
-  logic [COL_SLOTS-1:0] pick_write;
-  logic [COL_SLOTS-1:0] pick_fwd;
-  logic [COL_SLOTS-1:0] pick_dram;
-
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_slot
-    assign pick_read[s] = slot_valid[s] && !dir_write_q;
-    assign pick_write[s] = slot_valid[s] && dir_write_q;
-    assign pick_fwd[s] = pick_read[s] && slot_fwd[s];
-    assign pick_dram[s] = slot_valid[s] && !slot_fwd[s];
-
-    assign sched_rq_pick[s] = '{valid: pick_read[s], idx: slot_idx[s]};
-    assign sched_wq_pick[s] = '{valid: pick_write[s], idx: slot_idx[s]};
-
-    assign sched_col_pick[s] = '{
-            valid: pick_dram[s],
-            write: dir_write_q,
-            idx: slot_idx[s],
-            bank: slot_bank[s]
-        };
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_col_issue
+    assign slot_ap[s] = slot_valid[s] && !slot_fwd[s] &&
+        (slot_ap_bank[s] || (switch_now && slot_ap_switch[s]));
 
     always_comb begin
-      sched_col_cmd[s] = '{
-          cmd: COL_NOP,
+      col_issue_d[s] = '{
+          valid: slot_valid[s],
+          write: dir_write_q,
+          fwd: slot_fwd[s],
+          ptr: slot_ptr[s],
+          port: slot_port[s],
           bank: slot_bank[s],
           col: slot_col[s],
-          ap: 1'b0
+          ap: slot_ap[s]
       };
-      if (pick_dram[s]) begin
-        sched_col_cmd[s].cmd = dir_write_q ? COL_WR : COL_RD;
-        sched_col_cmd[s].ap  = policy_col_ap[s];
-      end
     end
   end
 
-  // ROW PICK
+  // ROW SEARCH
   q_view_t    [QUEUE_DEPTH-1:0] cur_view;
-
-  assign cur_view = dir_write_q ? wq_view : rq_view;
-
+  logic       [QUEUE_DEPTH-1:0] cur_taken;
   logic       [QUEUE_DEPTH-1:0] act_elig;
+  logic       [QUEUE_DEPTH-1:0] act_below;
   logic       [QUEUE_DEPTH-1:0] act_first;
   row_cmd_t                     act_cmd;
   logic                         act_valid;
+  bank_mask_t                   act_bank_ok;
   bank_mask_t                   pre_cand;
 
-  bank_mask_t act_bank_ok;
+  assign cur_view  = dir_write_q ? wq_view : rq_view;
+  assign cur_taken = dir_write_q ? wq_taken : rq_taken;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_act_ok
-    assign act_bank_ok[b] = timing_bank_ready[b].act_ok && !refresh_urgent[b] &&
-        !sched_ref_close[b];
+    assign act_bank_ok[b] = act_ok[b] && !refresh_urgent[b] && !ref_close[b];
   end
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      act_elig[i] = cur_view[i].valid && cur_view[i].ready && !cur_view[i].hit &&
-          !(cur_view[i].fwd && !dir_write_q) && act_bank_ok[cur_view[i].bank];
+      act_elig[i] = cur_view[i].valid && cur_view[i].ready && !cur_taken[i] &&
+          !cur_view[i].hit && !(cur_view[i].fwd && !dir_write_q) && act_bank_ok[cur_view[i].bank];
     end
-    act_first = lowest_one(act_elig);
+    act_below = act_elig;
+    for (int step = 1; step < QUEUE_DEPTH; step = step * 2) begin
+      act_below = act_below | (act_below << step);
+    end
+    act_first = act_elig & ~(act_below << 1);
     act_valid = (|act_elig) && !pwr_pc_ctrl.hold && !pwr_pc_ctrl.close_all && !ref_all_pending;
     act_cmd   = '{cmd: ROW_ACT, bank: '0, row: '0};
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
@@ -368,29 +583,33 @@ module sbm_scheduler
     end
   end
 
-  assign pre_cand = policy_pre_want & pre_ok_bank;
+  assign pre_cand = policy_pre_want & pre_ok;
 
   always_comb begin
-    if (urgent_row_valid) begin
-      sched_row_cmd = urgent_row_cmd;
+    if (urgent_row_cmd.cmd != ROW_NOP) begin
+      row_issue_d = urgent_row_cmd;
     end else if (act_valid) begin
-      sched_row_cmd = act_cmd;
+      row_issue_d = act_cmd;
     end else if (|pre_cand) begin
-      sched_row_cmd = '{cmd: ROW_PRE, bank: first_bank(pre_cand), row: '0};
+      row_issue_d = '{cmd: ROW_PRE, bank: first_bank(pre_cand), row: '0};
     end else begin
-      sched_row_cmd = '{cmd: ROW_NOP, bank: '0, row: '0};
+      row_issue_d = '{cmd: ROW_NOP, bank: '0, row: '0};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_issue_q <= '0;
+      row_issue_q <= '{cmd: ROW_NOP, bank: '0, row: '0};
+    end else begin
+      col_issue_q <= col_issue_d;
+      row_issue_q <= row_issue_d;
     end
   end
 
   // BATCH UPDATE
-  logic [1:0] read_picks;
-  logic [1:0] write_picks;
-  logic [1:0] fwd_picks;
   logic [1:0] write_inserts;
 
-  assign read_picks    = {1'b0, pick_read[0]} + {1'b0, pick_read[1]};
-  assign write_picks   = {1'b0, pick_write[0]} + {1'b0, pick_write[1]};
-  assign fwd_picks     = {1'b0, pick_fwd[0]} + {1'b0, pick_fwd[1]};
   assign write_inserts = {1'b0, wr_insert[0].valid} + {1'b0, wr_insert[1].valid};
 
   function automatic logic [QCOUNT_W-1:0] saturate_add(input logic [QCOUNT_W-1:0] value,
@@ -412,8 +631,8 @@ module sbm_scheduler
       rd_batch_q  <= '0;
       wr_batch_q  <= '0;
     end else begin
-      rd_batch_q <= saturate_add(rd_batch_q, read_picks);
-      wr_batch_q <= saturate_add(wr_batch_q, write_picks);
+      rd_batch_q <= saturate_add(rd_batch_q, issue_reads);
+      wr_batch_q <= saturate_add(wr_batch_q, issue_writes);
     end
   end
 
@@ -421,28 +640,23 @@ module sbm_scheduler
     if (!rst_n) begin
       pending_wr_q <= '0;
     end else begin
-      pending_wr_q <= pending_wr_q + QCOUNT_W'(write_inserts) - QCOUNT_W'(write_picks);
+      pending_wr_q <= pending_wr_q + QCOUNT_W'(write_inserts) - QCOUNT_W'(issue_writes);
     end
   end
 
   // RAW WAITS
-  // A read that waits on a write sets the write's tag, and the write's pick clears it. A tag
-  // picked in the read's own insert cycle is never set.
+  // A read that waits on a write sets the write's tag, and the write's issue clears it. A tag
+  // issued in the read's own insert cycle is never set.
   logic [QUEUE_DEPTH-1:0] awaited_d;
 
   always_comb begin
-    logic [QUEUE_DEPTH-1:0] released;
-    released = '0;
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      if (wq_wr_tag[s].valid) released[wq_wr_tag[s].tag] = 1'b1;
-    end
     awaited_d = awaited_q;
     for (int l = 0; l < INSERT_LANES; l++) begin
       if (rd_insert[l].valid && wq_raw_resp[l].match && !wq_raw_resp[l].full) begin
         awaited_d[wq_raw_resp[l].tag] = 1'b1;
       end
     end
-    awaited_d = awaited_d & ~released;
+    awaited_d = awaited_d & ~issue_tags;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -453,26 +667,11 @@ module sbm_scheduler
     end
   end
 
-  // CREDIT COUNTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_credit_q <= CREDIT_W'(RR_TAG_DEPTH);
-      fwd_credit_q <= CREDIT_W'(RR_FWD_DEPTH);
-    end else begin
-      tag_credit_q <= tag_credit_q + CREDIT_W'(rr_tag_credit) - CREDIT_W'(read_picks);
-      fwd_credit_q <= fwd_credit_q + CREDIT_W'(rr_fwd_credit) - CREDIT_W'(fwd_picks);
-    end
-  end
-
   // COMMAND AND WRITE-DATA PIPELINE
   logic [COL_SLOTS-1:0] fire_write;
   logic [COL_SLOTS-1:0] fwd_s1;
-  logic [COL_SLOTS-1:0] pick_ap;
+  logic                 issue_pipe_empty;
   logic                 row_pipe_empty;
-
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_ap
-    assign pick_ap[s] = sched_col_cmd[s].ap;
-  end
 
   sbm_sched_issue_pipe #(
       .PC_ID          (PC_ID),
@@ -481,13 +680,8 @@ module sbm_scheduler
       .clk            (clk),
       .rst_n          (rst_n),
       .wl             (cfg.timing.wl),
-      .dir_write      (dir_write_q),
-      .pick_valid     (slot_valid),
-      .pick_fwd       (pick_fwd),
-      .pick_bank      (slot_bank),
-      .pick_col       (slot_col),
-      .pick_ap        (pick_ap),
-      .sched_row_cmd  (sched_row_cmd),
+      .sched_col_issue(col_issue_q),
+      .sched_row_issue(row_issue_q),
       .rq_issue       (rq_issue),
       .wq_issue       (wq_issue),
       .wq_wbuf_data   (wq_wbuf_data),
@@ -501,7 +695,7 @@ module sbm_scheduler
       .pc_wrdata      (pc_wrdata),
       .pc_rd_issue    (pc_rd_issue),
       .pc_fwd_data    (pc_fwd_data),
-      .pipe_empty     (sched_pipe_empty),
+      .pipe_empty     (issue_pipe_empty),
       .row_pipe_empty (row_pipe_empty)
   );
 
@@ -510,9 +704,13 @@ module sbm_scheduler
 
   assign sched_idle = rq_count == '0 && wq_count == '0;
 
-  // The DFI sees a picked command three cycles later but a power command only one cycle later,
+  // Row commands stay out of the empty status, as they do in the issue pipe, so that refresh does
+  // not restart the idle count of power-down.
+  assign sched_pipe_empty = issue_pipe_empty && !(|issue_read) && !(|issue_write);
+
+  // The DFI sees an issued command two cycles later but a power command only one cycle later,
   // so the banks must have been closed for the last two cycles as well.
-  assign sched_closed = timing_all_closed && (&closed_history_q) && row_pipe_empty;
+  assign sched_closed = timing_all_closed && (&closed_history_q) && row_pipe_empty && !issue_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -532,14 +730,14 @@ module sbm_scheduler
     served_d    = served_q;
     act_event_d = '0;
     hit_event_d = '0;
-    if (sched_row_cmd.cmd == ROW_ACT) begin
-      act_event_d[sched_row_cmd.bank] = 1'b1;
-      served_d[sched_row_cmd.bank]    = 1'b0;
+    if (issue_act) begin
+      act_event_d[row_issue_q.bank] = 1'b1;
+      served_d[row_issue_q.bank]    = 1'b0;
     end
     for (int s = 0; s < COL_SLOTS; s++) begin
-      if (pick_dram[s]) begin
-        hit_event_d[slot_bank[s]] = served_q[slot_bank[s]];
-        served_d[slot_bank[s]]    = 1'b1;
+      if (issue_dram[s]) begin
+        hit_event_d[col_issue_q[s].bank] = served_q[col_issue_q[s].bank];
+        served_d[col_issue_q[s].bank]    = 1'b1;
       end
     end
   end
@@ -551,10 +749,11 @@ module sbm_scheduler
       sched_hit_event   <= '0;
       sched_busy_phases <= '0;
     end else begin
-      served_q          <= served_d;
-      sched_act_event   <= act_event_d;
-      sched_hit_event   <= hit_event_d;
-      sched_busy_phases <= {1'b0, pick_dram[0] && pick_dram[1], pick_dram[0] ^ pick_dram[1]} << 1;
+      served_q <= served_d;
+      sched_act_event <= act_event_d;
+      sched_hit_event <= hit_event_d;
+      sched_busy_phases <= {1'b0, issue_dram[0] && issue_dram[1], issue_dram[0] ^ issue_dram[1]} <<
+          1;
     end
   end
 

@@ -1,4 +1,4 @@
-// Checker for the scheduler: column legality, bank groups, ports, credits, write order and pipeline.
+// Checker for the scheduler: search results, bank groups, ports, credits, write order and pipeline.
 // The assertions sample rst_n as their disable, which lint reports against the asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module sbm_scheduler_chk
@@ -14,15 +14,14 @@ module sbm_scheduler_chk
     input q_view_t      [QUEUE_DEPTH-1:0] rq_view,
     input q_view_t      [QUEUE_DEPTH-1:0] wq_view,
     input bank_ready_t  [  NUM_BANKS-1:0] timing_bank_ready,
-    input q_pick_t      [  COL_SLOTS-1:0] sched_rq_pick,
-    input q_pick_t      [  COL_SLOTS-1:0] sched_wq_pick,
-    input col_cmd_t     [  COL_SLOTS-1:0] sched_col_cmd,
-    input row_cmd_t                       sched_row_cmd,
+    input col_issue_t   [  COL_SLOTS-1:0] col_issue_d,        // this cycle's search
+    input row_cmd_t                       row_issue_d,
+    input col_issue_t   [  COL_SLOTS-1:0] col_issue_q,        // the issue registers
+    input row_cmd_t                       row_issue_q,
     input pwr_pc_ctrl_t                   pwr_pc_ctrl,
     input logic         [   CREDIT_W-1:0] tag_credit_q,
     input logic         [   CREDIT_W-1:0] fwd_credit_q,
     input logic         [  COL_SLOTS-1:0] fire_write,
-    input wbuf_read_t   [  COL_SLOTS-1:0] sched_wbuf_read,
     input logic                           col_s1_fwd0,
     input logic                           col_s1_fwd1,
     input logic                           dir_write_q,
@@ -30,36 +29,100 @@ module sbm_scheduler_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // PICK DECODE
-  logic [COL_SLOTS-1:0] read_pick;
-  logic [COL_SLOTS-1:0] write_pick;
-  logic [COL_SLOTS-1:0] fwd_pick;
-  logic [COL_SLOTS-1:0] dram_col;
-  q_view_t [COL_SLOTS-1:0] picked;
-  logic [1:0] reads;
-  logic [1:0] fwds;
+  // ENTRIES IN THE ISSUE REGISTERS
+  logic [QUEUE_DEPTH-1:0] rq_held;
+  logic [QUEUE_DEPTH-1:0] wq_held;
 
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_decode
-    assign read_pick[s] = sched_rq_pick[s].valid;
-    assign write_pick[s] = sched_wq_pick[s].valid;
-    assign picked[s] = read_pick[s] ? rq_view[sched_rq_pick[s].idx] : wq_view[sched_wq_pick[s].idx];
-    assign fwd_pick[s] = read_pick[s] && picked[s].fwd;
-    assign dram_col[s] = sched_col_cmd[s].cmd != COL_NOP;
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      rq_held[i] = 1'b0;
+      wq_held[i] = 1'b0;
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        if (col_issue_q[s].valid && !col_issue_q[s].write && rq_view[i].valid &&
+            rq_view[i].ptr == col_issue_q[s].ptr) begin
+          rq_held[i] = 1'b1;
+        end
+        if (col_issue_q[s].valid && col_issue_q[s].write && wq_view[i].valid &&
+            wq_view[i].ptr == col_issue_q[s].ptr) begin
+          wq_held[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // SEARCH DECODE
+  // Each search result is looked up in its queue by pointer.
+  logic    [COL_SLOTS-1:0]             read_pick;
+  logic    [COL_SLOTS-1:0]             write_pick;
+  logic    [COL_SLOTS-1:0]             fwd_pick;
+  logic    [COL_SLOTS-1:0]             dram_pick;
+  logic    [COL_SLOTS-1:0]             found;
+  logic    [COL_SLOTS-1:0]             found_held;
+  logic    [COL_SLOTS-1:0][QIDX_W-1:0] position;
+  q_view_t [COL_SLOTS-1:0]             picked;
+  logic    [          1:0]             reads;
+  logic    [          1:0]             fwds;
+  logic    [          1:0]             issue_reads;
+  logic    [          1:0]             issue_fwds;
+
+  always_comb begin
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      read_pick[s]  = col_issue_d[s].valid && !col_issue_d[s].write;
+      write_pick[s] = col_issue_d[s].valid && col_issue_d[s].write;
+      dram_pick[s]  = col_issue_d[s].valid && !col_issue_d[s].fwd;
+      found[s]      = 1'b0;
+      found_held[s] = 1'b0;
+      position[s]   = '0;
+      picked[s]     = '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (read_pick[s] && rq_view[i].valid && rq_view[i].ptr == col_issue_d[s].ptr) begin
+          found[s]      = 1'b1;
+          found_held[s] = rq_held[i];
+          position[s]   = QIDX_W'(i);
+          picked[s]     = rq_view[i];
+        end
+        if (write_pick[s] && wq_view[i].valid && wq_view[i].ptr == col_issue_d[s].ptr) begin
+          found[s]      = 1'b1;
+          found_held[s] = wq_held[i];
+          position[s]   = QIDX_W'(i);
+          picked[s]     = wq_view[i];
+        end
+      end
+      fwd_pick[s] = read_pick[s] && picked[s].fwd;
+    end
   end
 
   assign reads = {1'b0, read_pick[0]} + {1'b0, read_pick[1]};
-  assign fwds  = {1'b0, fwd_pick[0]} + {1'b0, fwd_pick[1]};
+  assign fwds = {1'b0, fwd_pick[0]} + {1'b0, fwd_pick[1]};
+  assign issue_reads = {1'b0, col_issue_q[0].valid && !col_issue_q[0].write} +
+      {1'b0, col_issue_q[1].valid && !col_issue_q[1].write};
+  assign issue_fwds = {1'b0, col_issue_q[0].valid && !col_issue_q[0].write && col_issue_q[0].fwd} +
+      {1'b0, col_issue_q[1].valid && !col_issue_q[1].write && col_issue_q[1].fwd};
+
+  // BANKS THAT THE ISSUE REGISTERS CLOSE OR OPEN
+  bank_mask_t settling;
+
+  always_comb begin
+    settling = '0;
+    if (row_issue_q.cmd inside {ROW_PREA, ROW_REFAB}) settling = '1;
+    if (row_issue_q.cmd inside {ROW_ACT, ROW_PRE, ROW_REFPB}) settling[row_issue_q.bank] = 1'b1;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (col_issue_q[s].valid && !col_issue_q[s].fwd && col_issue_q[s].ap) begin
+        settling[col_issue_q[s].bank] = 1'b1;
+      end
+    end
+  end
 
   // WRITE ORDER
-  // A write must not pass an older unissued write to the same block.
+  // A write must not pass an older write to the same block that has not issued.
   logic [COL_SLOTS-1:0] write_passes_older;
 
   always_comb begin
     for (int s = 0; s < COL_SLOTS; s++) begin
       write_passes_older[s] = 1'b0;
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        if (write_pick[s] && QIDX_W'(i) < sched_wq_pick[s].idx && wq_view[i].valid &&
-            wq_view[i].ready && wq_view[i].bank == picked[s].bank &&
+        if (write_pick[s] && QIDX_W'(i) < position[s] && wq_view[i].valid &&
+            !wq_view[i].issued && !wq_held[i] && wq_view[i].bank == picked[s].bank &&
             wq_view[i].row == picked[s].row && wq_view[i].col == picked[s].col) begin
           write_passes_older[s] = 1'b1;
         end
@@ -73,32 +136,43 @@ module sbm_scheduler_chk
     logic [T_W:0] data_ck;
     /* verilator lint_on UNUSEDSIGNAL */
     assign data_ck    = (T_W + 1)'(cfg.timing.wl) + (T_W + 1)'(2 * s + PC_ID);
-    assign bank_state = timing_bank_ready[sched_col_cmd[s].bank];
+    assign bank_state = timing_bank_ready[col_issue_d[s].bank];
 
-    one_queue :
-    assert property (@(posedge clk) disable iff (!rst_n) !(read_pick[s] && write_pick[s]));
-    picked_ready :
+    pick_in_queue :
     assert property (@(posedge clk) disable iff (!rst_n)
-        read_pick[s] || write_pick[s] |-> picked[s].valid && picked[s].ready);
-    column_matches_pick :
+        col_issue_d[s].valid |-> found[s] && picked[s].ready && !picked[s].issued);
+    pick_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n) col_issue_d[s].valid |-> !found_held[s]);
+    pick_in_direction :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dram_col[s] |-> (read_pick[s] || write_pick[s]) && !fwd_pick[s] &&
-        sched_col_cmd[s].bank == picked[s].bank && sched_col_cmd[s].col == picked[s].col &&
-        (sched_col_cmd[s].cmd == COL_WR) == write_pick[s]);
-    forward_has_no_column :
-    assert property (@(posedge clk) disable iff (!rst_n) fwd_pick[s] |-> !dram_col[s]);
+        col_issue_d[s].valid |-> col_issue_d[s].write == dir_write_q);
+    pick_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        col_issue_d[s].valid |-> col_issue_d[s].bank == picked[s].bank &&
+        col_issue_d[s].col == picked[s].col && col_issue_d[s].port == picked[s].port &&
+        col_issue_d[s].fwd == fwd_pick[s]);
+    forward_has_no_precharge :
+    assert property (@(posedge clk) disable iff (!rst_n) col_issue_d[s].fwd |-> !col_issue_d[s].ap);
     column_to_open_row :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dram_col[s] |-> bank_state.open && bank_state.row == picked[s].row);
+        dram_pick[s] |-> picked[s].hit && bank_state.open && bank_state.row == picked[s].row);
+    column_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dram_pick[s] |-> (write_pick[s] ? bank_state.wr_ok[s] : bank_state.rd_ok[s]));
+    column_bank_not_settling :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dram_pick[s] |-> !settling[col_issue_d[s].bank]);
     waw_order :
     assert property (@(posedge clk) disable iff (!rst_n) !write_passes_older[s]);
     row_bank_not_in_columns :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dram_col[s] && sched_row_cmd.cmd inside {ROW_PRE, ROW_REFPB, ROW_ACT}
-        |-> sched_row_cmd.bank != sched_col_cmd[s].bank);
+        col_issue_q[s].valid && !col_issue_q[s].fwd &&
+        row_issue_q.cmd inside {ROW_PRE, ROW_REFPB, ROW_ACT}
+        |-> row_issue_q.bank != col_issue_q[s].bank);
     no_column_with_all_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_row_cmd.cmd inside {ROW_PREA, ROW_REFAB} |-> !dram_col[s]);
+        row_issue_q.cmd inside {ROW_PREA, ROW_REFAB} |-> !(col_issue_q[s].valid &&
+        !col_issue_q[s].fwd));
     write_data_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         write_pick[s] |-> data_ck[T_W:2] <= (T_W - 1)'(WDATA_DELAY_MAX));
@@ -107,36 +181,56 @@ module sbm_scheduler_chk
   // PAIRS OF ONE CYCLE
   two_columns_two_groups :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dram_col[0] && dram_col[1]
-      |-> sched_col_cmd[0].bank[BANK_W-1:BA_W] != sched_col_cmd[1].bank[BANK_W-1:BA_W]);
+      dram_pick[0] && dram_pick[1]
+      |-> col_issue_d[0].bank[BANK_W-1:BA_W] != col_issue_d[1].bank[BANK_W-1:BA_W]);
   two_reads_two_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_pick[0] && read_pick[1] |-> picked[0].port != picked[1].port);
   two_picks_two_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_pick[0] && read_pick[1] |-> sched_rq_pick[0].idx != sched_rq_pick[1].idx);
-  two_writes_two_entries :
+      col_issue_d[0].valid && col_issue_d[1].valid |-> col_issue_d[0].ptr != col_issue_d[1].ptr);
+
+  // ROW COMMANDS
+  // One refresh is issued once: the request still shows it for a cycle after its issue.
+  refresh_not_repeated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_pick[0] && write_pick[1] |-> sched_wq_pick[0].idx != sched_wq_pick[1].idx);
+      row_issue_q.cmd inside {ROW_REFPB, ROW_REFAB} |-> !(row_issue_d.cmd inside {ROW_REFPB,
+      ROW_REFAB}));
+  activate_to_idle_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_issue_d.cmd == ROW_ACT |-> timing_bank_ready[row_issue_d.bank].act_ok &&
+      !settling[row_issue_d.bank]);
+  precharge_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_issue_d.cmd == ROW_PRE |-> timing_bank_ready[row_issue_d.bank].open &&
+      !settling[row_issue_d.bank]);
 
   // HOLD
   hold_stops_columns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pwr_pc_ctrl.hold |-> !(|read_pick) && !(|write_pick) && sched_row_cmd.cmd != ROW_ACT);
+      pwr_pc_ctrl.hold |-> !col_issue_d[0].valid && !col_issue_d[1].valid &&
+      row_issue_d.cmd != ROW_ACT);
 
   // CREDITS
-  read_has_tag_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) CREDIT_W'(reads) <= tag_credit_q);
-  forward_has_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) CREDIT_W'(fwds) <= fwd_credit_q);
+  // The counters are taken down by the issue registers, and the search spends what is left.
+  tag_credit_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) CREDIT_W'(issue_reads) <= tag_credit_q);
+  fwd_credit_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) CREDIT_W'(issue_fwds) <= fwd_credit_q);
+  search_within_tag_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      CREDIT_W'(reads) + CREDIT_W'(issue_reads) <= tag_credit_q);
+  search_within_fwd_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      CREDIT_W'(fwds) + CREDIT_W'(issue_fwds) <= fwd_credit_q);
   tag_credit_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) tag_credit_q <= CREDIT_W'(RR_TAG_DEPTH));
   fwd_credit_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) fwd_credit_q <= CREDIT_W'(RR_FWD_DEPTH));
 
   // BATCH LENGTHS
-  // The checker counts the columns of each batch itself. A read batch may end before
-  // MIN_READ_BATCH reads only when no read is eligible, and a write batch may pass
+  // The checker counts the columns of each batch itself, as the searches find them. A read batch
+  // may end before MIN_READ_BATCH reads only when no read is eligible, and a write batch may pass
   // MAX_WRITE_BATCH writes only while no read is queued.
   logic [1:0] writes;
   logic       read_eligible;
@@ -146,7 +240,7 @@ module sbm_scheduler_chk
   int         writes_now;
 
   assign writes        = {1'b0, write_pick[0]} + {1'b0, write_pick[1]};
-  assign read_eligible = |(rq_view_ready(rq_view));
+  assign read_eligible = |(rq_view_ready(rq_view) & ~rq_held);
   assign reads_now     = batch_reads_q + int'(reads);
   assign writes_now    = batch_writes_q + int'(writes);
 
@@ -165,15 +259,13 @@ module sbm_scheduler_chk
   end
 
   min_read_batch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !dir_write_q ##1 dir_write_q
-      |-> $past(reads_now >= int'(cfg.min_read_batch) || !read_eligible));
+  assert property (@(posedge clk) disable iff (!rst_n) !dir_write_q ##1 dir_write_q |-> $past(
+      reads_now >= int'(cfg.min_read_batch) || !read_eligible
+  ));
   max_write_batch :
   assert property (@(posedge clk) disable iff (!rst_n)
       dir_write_q && writes != 2'd0 && rq_count != '0
       |-> writes_now <= int'(cfg.max_write_batch));
-  writes_in_write_batch :
-  assert property (@(posedge clk) disable iff (!rst_n) |write_pick |-> dir_write_q);
 
   // WRITE-BUFFER READ PORTS
   port0_one_user :
@@ -193,15 +285,14 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .rq_view          (rq_view),
     .wq_view          (wq_view),
     .timing_bank_ready(timing_bank_ready),
-    .sched_rq_pick    (sched_rq_pick),
-    .sched_wq_pick    (sched_wq_pick),
-    .sched_col_cmd    (sched_col_cmd),
-    .sched_row_cmd    (sched_row_cmd),
+    .col_issue_d      (col_issue_d),
+    .row_issue_d      (row_issue_d),
+    .col_issue_q      (col_issue_q),
+    .row_issue_q      (row_issue_q),
     .pwr_pc_ctrl      (pwr_pc_ctrl),
     .tag_credit_q     (tag_credit_q),
     .fwd_credit_q     (fwd_credit_q),
     .fire_write       (fire_write),
-    .sched_wbuf_read  (sched_wbuf_read),
     .col_s1_fwd0      (fwd_s1[0]),
     .col_s1_fwd1      (fwd_s1[1]),
     .dir_write_q      (dir_write_q),

@@ -197,6 +197,9 @@ module tb_pc;
   int                 bypass_events;
   int                 disable_events;
   int                 dual_cycles;
+  int                 dram_columns;
+  longint             group_column_ck                                                   [NUM_BG];
+  longint             min_group_gap;  // closest pair of columns of one bank group, in CK
   int                 peer_delay;
   logic         [7:0] refab_history;
   policy_mode_e [2:0] mode_history;  // mode of the last cycles, for columns picked then
@@ -248,6 +251,9 @@ module tb_pc;
     bypass_events = 0;
     disable_events = 0;
     dual_cycles = 0;
+    dram_columns = 0;
+    foreach (group_column_ck[g]) group_column_ck[g] = -1000;
+    min_group_gap = 1000;
     refab_history = '0;
     mode_history = {cfg.policy_mode, cfg.policy_mode, cfg.policy_mode};
     return_delay = longint'(cfg.timing.rl) / 4 + 4;
@@ -482,6 +488,19 @@ module tb_pc;
       int row;
       row = rules.row[c.bank];
       dram_command(c.cmd == COL_WR ? CMD_WR : CMD_RD, int'(c.bank), row, c.ap, ck);
+      begin
+        int group;
+        group = int'(c.bank) / BANKS_PER_BG;
+        if (ck - group_column_ck[group] < min_group_gap) min_group_gap = ck - group_column_ck[group];
+        check(ck - group_column_ck[group] >= longint'(cfg.timing.ccd_l), $sformatf(
+              "columns to bank group %0d at CK %0d and %0d, closer than tCCD_L",
+              group,
+              group_column_ck[group],
+              ck
+              ));
+        group_column_ck[group] = ck;
+        dram_columns++;
+      end
       check(!(pwr_pc_ctrl.hold && cycle > hold_since + 2), "column while the PC is held");
       // The mode may change in the pick cycle, so only a mode held across it is checked.
       if (mode_history[1] == POLICY_CLOSED && mode_history[2] == POLICY_CLOSED) begin
@@ -729,6 +748,91 @@ module tb_pc;
     check(dual_cycles >= 54, $sformatf("only %0d of 60 cycles carried two columns", dual_cycles));
     drain("dual_column");
     check(acts == NUM_BG, $sformatf("%0d activates for four open rows", acts));
+    finish_scenario();
+  endtask
+
+  // Column rate of the slots when every one of the first groups bank groups always holds a hit:
+  // each column slot goes, oldest group first, to a group that tCCD_L and tCCD_S allow.
+  function automatic real model_column_rate(input int groups, input int ccd_s, input int ccd_l);
+    longint last[NUM_BG];
+    int columns;
+    int cycles;
+    cycles  = 4000;
+    columns = 0;
+    foreach (last[g]) last[g] = -1000;
+    for (int c = 0; c < cycles; c++) begin
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        longint ck;
+        int best;
+        ck   = 4 * longint'(c) + 2 * longint'(s) + longint'(PC_ID);
+        best = -1;
+        for (int g = 0; g < groups; g++) begin
+          bit ok;
+          ok = ck - last[g] >= longint'(ccd_l);
+          for (int h = 0; h < groups; h++) begin
+            if (h != g && ck - last[h] < longint'(ccd_s)) ok = 0;
+          end
+          if (ok && (best < 0 || last[g] < last[best])) best = g;
+        end
+        if (best >= 0) begin
+          last[best] = ck;
+          columns++;
+        end
+      end
+    end
+    return real'(columns) / real'(cycles);
+  endfunction
+
+  // Reads from one port per bank group to one open row of that group, kept topped up so that
+  // every group always holds hits. Refresh is off, so no page closes once the window starts.
+  task automatic test_stream(input int ccd_l, input int groups);
+    int  window;
+    int  warmup;
+    int  next_col[NUM_BG];
+    int  queued[NUM_BG];
+    int  window_acts;
+    real rate;
+    int  expected;
+    window = 1200;
+    warmup = 100;
+    cfg = default_cfg();
+    cfg.timing.ccd_l = 8'(ccd_l);
+    start($sformatf("stream_ccd_l%0d_groups%0d", ccd_l, groups));
+    rate = model_column_rate(groups, int'(cfg.timing.ccd_s), ccd_l);
+    expected = int'(rate * real'(window));
+    foreach (next_col[g]) next_col[g] = 0;
+    window_acts = 0;
+    for (int c = 0; c < warmup + window; c++) begin
+      if (c == warmup) begin
+        dual_cycles = 0;
+        dram_columns = 0;
+        min_group_gap = 1000;
+        window_acts = acts;
+      end
+      // top up round robin, so that no group waits behind another one in the insert order
+      foreach (queued[g]) queued[g] = 0;
+      foreach (read_backlog[k]) queued[requests[read_backlog[k]].port]++;
+      foreach (open_reads[k]) queued[requests[open_reads[k]].port]++;
+      for (int round = 0; round < 12; round++) begin
+        for (int g = 0; g < groups; g++) begin
+          if (queued[g] < 12) begin
+            void'(add_read(g, g * BANKS_PER_BG + 1, 5, next_col[g]));
+            next_col[g] = (next_col[g] + 1) % 32;
+            queued[g]++;
+          end
+        end
+      end
+      run_cycles(1);
+    end
+    window_acts = acts - window_acts;
+    $display("stream tCCD_L %0d over %0d groups: %0d columns in %0d cycles (model %0d), %0d cycles with two, closest same-group pair %0d CK, %0d activates",
+             ccd_l, groups, dram_columns, window, expected, dual_cycles, min_group_gap, window_acts);
+    check(dram_columns >= expected, $sformatf(
+          "%0d columns in %0d cycles, the model allows %0d", dram_columns, window, expected));
+    check(min_group_gap >= longint'(ccd_l), $sformatf(
+          "same-group columns %0d CK apart with tCCD_L %0d", min_group_gap, ccd_l));
+    check(window_acts == 0, $sformatf("%0d activates while every group held hits", window_acts));
+    drain("stream");
     finish_scenario();
   endtask
 
@@ -1086,6 +1190,10 @@ module tb_pc;
     test_waw();
     test_waw_blocked();
     test_dual_column();
+    test_stream(4, NUM_BG);
+    test_stream(4, 2);
+    test_stream(8, NUM_BG);
+    test_stream(8, 2);
     test_watermark();
     test_bypass_limit();
     test_case2();
