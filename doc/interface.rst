@@ -1120,15 +1120,18 @@ Derivation, per read beat r of bank b in pseudo-channel c:
    bring two refreshes of one bank together, so a window of W CK holds at most W/5,616 + 2 rounded up
    refreshes of b. Each costs at most S + tRFCpb + tRP = 324 CK. With W = 36,574 + 324 n, n = 10
    refreshes fit (W = 39,814 CK, 7.09 rounds, 8 + 2 = 10), adding 3,240 CK.
-5. Steps 2 to 4 total 39,814 CK, which is 9,954 cycles.
+5. Steps 2 to 4 total 39,814 CK, which is 9,954 cycles. The scheduler picks each command one cycle
+   before it issues, and a bank given an ACT, PRE, auto-precharge or refresh takes nothing in the
+   next pick. Under the default timing set the command that follows those on the same bank is at
+   least 20 CK (five cycles) later anyway, so the early pick delays no command of steps 1 to 4.
 6. Before r enters the queue its port splits at most 31 older beats at one per cycle, and r enters
    within 8 cycles of its turn: 40 cycles. A power-down exit adds at most 4 cycles (PDX and tXP).
-7. After r's column: the command pipeline, RL + 2 = 26 CK, data assembly and the return buffer take
-   at most 16 cycles, and at most 31 other beats of the port leave on R before r: 47 cycles. Older
-   beats of the same ID in the other pseudo-channel have earlier AR handshakes and the same bound, so
-   they add nothing.
+7. After r's pick: one cycle in the issue registers, then the command pipeline, RL + 2 = 26 CK,
+   data assembly and the return buffer take at most 17 cycles, and at most 31 other beats of the
+   port leave on R before r: 48 cycles. Older beats of the same ID in the other pseudo-channel have
+   earlier AR handshakes and the same bound, so they add nothing.
 
-The bound is 40 + 4 + 9,954 + 47 = 10,045 cycles, and the harness checks 10,045 cycles (27.9 us).
+The bound is 40 + 4 + 9,954 + 48 = 10,046 cycles, and the harness checks 10,046 cycles (27.9 us).
 It is deliberately loose, because it assumes every request lands on one bank after a write to
 another row. With the PHY delay D the bound grows by D/4 cycles rounded up.
 

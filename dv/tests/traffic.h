@@ -225,7 +225,7 @@ class CheckedTest : public Test, public Listener {
 };
 
 // Latency bound of the specification, checked where its assumptions hold
-constexpr uint64_t kLatencyBound = 10045;
+constexpr uint64_t kLatencyBound = 10046;
 constexpr uint64_t kSelfRefreshBound = 3000;
 
 }  // namespace sbm
