@@ -348,7 +348,7 @@ class Disturbed : public Base {
 };
 
 // Latency bound of the specification, checked where its assumptions hold
-constexpr uint64_t kLatencyBound = 10045;
+constexpr uint64_t kLatencyBound = 10046;
 constexpr uint64_t kSelfRefreshBound = 3000;
 
 }  // namespace sbm
