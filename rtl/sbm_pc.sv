@@ -27,6 +27,7 @@ module sbm_pc
   // QUEUES
   raw_resp_t   [INSERT_LANES-1:0]                 wq_raw_resp;
   fwd_pin_t    [INSERT_LANES-1:0]                 rq_fwd_pin;
+  wr_tag_t     [INSERT_LANES-1:0]                 rq_raw_wait;
   wr_tag_t     [   COL_SLOTS-1:0]                 wq_wr_tag;
   q_view_t     [ QUEUE_DEPTH-1:0]                 rq_view;
   q_view_t     [ QUEUE_DEPTH-1:0]                 wq_view;
@@ -78,6 +79,7 @@ module sbm_pc
       .rd_insert        (rd_insert),
       .wq_raw_resp      (wq_raw_resp),
       .rq_fwd_pin       (rq_fwd_pin),
+      .rq_raw_wait      (rq_raw_wait),
       .wq_wr_tag        (wq_wr_tag),
       .timing_bank_ready(timing_bank_ready),
       .policy_hit_update(policy_hit_update),
@@ -173,9 +175,8 @@ module sbm_pc
       .wq_view                (wq_view),
       .rq_issue               (rq_issue),
       .wq_issue               (wq_issue),
-      .rd_insert              (rd_insert),
       .wr_insert              (wr_insert),
-      .wq_raw_resp            (wq_raw_resp),
+      .rq_raw_wait            (rq_raw_wait),
       .timing_bank_ready      (timing_bank_ready),
       .pwr_pc_ctrl            (pwr_pc_ctrl),
       .refresh_req            (refresh_req),

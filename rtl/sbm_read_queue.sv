@@ -7,6 +7,7 @@ module sbm_read_queue
     input  rd_insert_t  [INSERT_LANES-1:0] rd_insert,
     input  raw_resp_t   [INSERT_LANES-1:0] wq_raw_resp,        // wbuf_slot one cycle after the rest
     output fwd_pin_t    [INSERT_LANES-1:0] rq_fwd_pin,         // one cycle after rd_insert
+    output wr_tag_t     [INSERT_LANES-1:0] rq_raw_wait,        // an inserted read waits on it
     input  wr_tag_t     [   COL_SLOTS-1:0] wq_wr_tag,          // writes in the issue registers
     input  bank_ready_t [   NUM_BANKS-1:0] timing_bank_ready,
     input  hit_update_t [ HIT_UPDATES-1:0] policy_hit_update,
@@ -94,6 +95,8 @@ module sbm_read_queue
     assign lane_row[l] = rd_insert[l].row;
     assign lane_col[l] = rd_insert[l].col;
     assign lane_tag[l] = wq_raw_resp[l].tag;
+
+    assign rq_raw_wait[l] = '{valid: lane_valid[l] && lane_wait[l], tag: lane_tag[l]};
   end
 
   // READS IN THE ISSUE REGISTERS

@@ -12,9 +12,8 @@ module sbm_scheduler
     input  q_view_t       [ QUEUE_DEPTH-1:0]                 wq_view,
     input  q_issue_t      [   COL_SLOTS-1:0]                 rq_issue,
     input  q_issue_t      [   COL_SLOTS-1:0]                 wq_issue,
-    input  rd_insert_t    [INSERT_LANES-1:0]                 rd_insert,
     input  wr_insert_t    [INSERT_LANES-1:0]                 wr_insert,
-    input  raw_resp_t     [INSERT_LANES-1:0]                 wq_raw_resp,
+    input  wr_tag_t       [INSERT_LANES-1:0]                 rq_raw_wait,
     input  bank_ready_t   [   NUM_BANKS-1:0]                 timing_bank_ready,
     input  pwr_pc_ctrl_t                                     pwr_pc_ctrl,
     input  ref_req_t                                         refresh_req,
@@ -646,15 +645,14 @@ module sbm_scheduler
 
   // RAW WAITS
   // A read that waits on a write sets the write's tag, and the write's issue clears it. A tag
-  // issued in the read's own insert cycle is never set.
+  // issued in the read's own insert cycle is never set. The wait comes from the read queue's own
+  // insert decision, because a full match also waits while an older read of its block is queued.
   logic [QUEUE_DEPTH-1:0] awaited_d;
 
   always_comb begin
     awaited_d = awaited_q;
     for (int l = 0; l < INSERT_LANES; l++) begin
-      if (rd_insert[l].valid && wq_raw_resp[l].match && !wq_raw_resp[l].full) begin
-        awaited_d[wq_raw_resp[l].tag] = 1'b1;
-      end
+      if (rq_raw_wait[l].valid) awaited_d[rq_raw_wait[l].tag] = 1'b1;
     end
     awaited_d = awaited_d & ~issue_tags;
   end
