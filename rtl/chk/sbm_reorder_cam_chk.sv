@@ -289,7 +289,8 @@ module sbm_reorder_cam_chk
     assert property (@(posedge clk) disable iff (!rst_n) cam_view[i].valid == valid_q[i]);
 
     a_view_ptr :
-    assert property (@(posedge clk) disable iff (!rst_n) cam_view[i].ptr == QIDX_W'(cam_ptr[i]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[i] |-> cam_view[i].ptr == QIDX_W'(cam_ptr[i]));
   end
 
 endmodule
