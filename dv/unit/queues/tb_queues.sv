@@ -39,6 +39,7 @@ module tb_queues;
       .rd_insert        (rd_insert),
       .wq_raw_resp      (wq_raw_resp),
       .rq_fwd_pin       (rq_fwd_pin),
+      .rq_raw_wait      (),
       .wq_wr_tag        (wq_wr_tag),
       .timing_bank_ready(timing_bank_ready),
       .policy_hit_update(policy_hit_update),
