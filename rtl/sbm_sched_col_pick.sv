@@ -25,6 +25,8 @@ module sbm_sched_col_pick
     input  logic                                        fwd_ok1,
     input  logic                                        fwd_ok2,
     input  logic                                        end_now,              // before any pick
+    input  logic                                        end_one,              // after one pick
+    input  logic                                        end_two,              // after two picks
     input  logic                                        last_write,
     output logic       [  COL_SLOTS-1:0]                slot_valid,
     output logic       [  COL_SLOTS-1:0][   QIDX_W-1:0] slot_ptr,
@@ -32,8 +34,7 @@ module sbm_sched_col_pick
     output logic       [  COL_SLOTS-1:0][   PORT_W-1:0] slot_port,
     output bank_t      [  COL_SLOTS-1:0]                slot_bank,
     output col_t       [  COL_SLOTS-1:0]                slot_col,
-    output logic       [  COL_SLOTS-1:0]                slot_ap_bank,
-    output logic       [  COL_SLOTS-1:0]                slot_ap_switch,
+    output logic       [  COL_SLOTS-1:0]                slot_ap,
     output logic       [            1:0]                pick_count
 );
 
@@ -117,8 +118,8 @@ module sbm_sched_col_pick
     logic [PORT_W-1:0]    port;
     bank_t                bank;
     col_t                 col;
-    logic                 ap_bank;
-    logic                 ap_switch;
+    logic                 ap_one;   // auto-precharge if it is the only pick
+    logic                 ap_two;   // auto-precharge if there are two picks
   } cand_t;
 
   logic [CELLS-1:0] cell_valid;
@@ -159,10 +160,14 @@ module sbm_sched_col_pick
           cand[c].col     = cand[c].col | cur_view[i].col;
         end
       end
-      cand[c].ap_bank   = policy_ap_bank[cand[c].bank];
-      cand[c].ap_switch = policy_ap_switch[cand[c].bank];
+      // The batch end depends on the pick count, so both outcomes are formed per cell and the
+      // slot assignment selects one, to keep the batch end off the end of the search.
+      cand[c].ap_one = !cand[c].fwd &&
+          (policy_ap_bank[cand[c].bank] || (end_one && policy_ap_switch[cand[c].bank]));
+      cand[c].ap_two = !cand[c].fwd &&
+          (policy_ap_bank[cand[c].bank] || (end_two && policy_ap_switch[cand[c].bank]));
       // A blocked candidate drops out of this cycle instead of passing the search to the next one.
-      cell_valid[c]     = (|member) && !(|(first & blocked));
+      cell_valid[c] = (|member) && !(|(first & blocked));
     end
   end
 
@@ -258,25 +263,26 @@ module sbm_sched_col_pick
     slot_pick[0] = '0;
     slot_pick[1] = '0;
     slot_valid   = '0;
+    slot_ap      = '0;
     if (a_valid) begin
       slot_pick[a_slot]  = pick_a;
       slot_valid[a_slot] = 1'b1;
+      slot_ap[a_slot]    = b_valid ? pick_a.ap_two : pick_a.ap_one;
     end
     if (b_valid) begin
       slot_pick[!a_slot]  = pick_b;
       slot_valid[!a_slot] = 1'b1;
+      slot_ap[!a_slot]    = pick_b.ap_two;
     end
     pick_count = {1'b0, a_valid} + {1'b0, b_valid};
   end
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_out
-    assign slot_ptr[s]       = slot_pick[s].ptr;
-    assign slot_fwd[s]       = slot_pick[s].fwd;
-    assign slot_port[s]      = slot_pick[s].port;
-    assign slot_bank[s]      = slot_pick[s].bank;
-    assign slot_col[s]       = slot_pick[s].col;
-    assign slot_ap_bank[s]   = slot_pick[s].ap_bank;
-    assign slot_ap_switch[s] = slot_pick[s].ap_switch;
+    assign slot_ptr[s]  = slot_pick[s].ptr;
+    assign slot_fwd[s]  = slot_pick[s].fwd;
+    assign slot_port[s] = slot_pick[s].port;
+    assign slot_bank[s] = slot_pick[s].bank;
+    assign slot_col[s]  = slot_pick[s].col;
   end
 
 endmodule

@@ -86,19 +86,56 @@ module sbm_scheduler
   assign sched_col_issue = col_issue_q;
   assign sched_row_issue = row_issue_q;
 
+  // DECODED ISSUE REGISTERS
+  // The banks and groups of the issue registers are decoded before they are registered, so the
+  // correction of the next search starts from one-hot flops rather than from a bank compare.
+  bank_mask_t [COL_SLOTS-1:0]             col_bank_d;  // DRAM column to the bank
+  bank_mask_t [COL_SLOTS-1:0]             col_bank_q;
+  logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_d;  // DRAM column to the group
+  logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q;
+  bank_mask_t                             row_settle_d;  // ACT, PRE, REFPB, PREA or REFAB
+  bank_mask_t                             row_settle_q;
+
+  always_comb begin
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        col_bank_d[s][b] = col_issue_d[s].valid && !col_issue_d[s].fwd &&
+            col_issue_d[s].bank == bank_t'(b);
+      end
+      for (int g = 0; g < NUM_BG; g++) begin
+        col_group_d[s][g] = col_issue_d[s].valid && !col_issue_d[s].fwd &&
+            col_issue_d[s].bank[BANK_W-1:BA_W] == BG_W'(g);
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_settle_d[b] = row_issue_d.cmd == ROW_PREA || row_issue_d.cmd == ROW_REFAB ||
+          ((row_issue_d.cmd == ROW_ACT || row_issue_d.cmd == ROW_PRE ||
+            row_issue_d.cmd == ROW_REFPB) && row_issue_d.bank == bank_t'(b));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_bank_q   <= '0;
+      col_group_q  <= '0;
+      row_settle_q <= '0;
+    end else begin
+      col_bank_q   <= col_bank_d;
+      col_group_q  <= col_group_d;
+      row_settle_q <= row_settle_d;
+    end
+  end
+
   // ISSUE DECODE
   logic       [COL_SLOTS-1:0] issue_read;  // read-queue entry, forwarded or not
   logic       [COL_SLOTS-1:0] issue_write;
   logic       [COL_SLOTS-1:0] issue_fwd;
   logic       [COL_SLOTS-1:0] issue_dram;
   logic                       issue_act;
-  logic                       issue_pre;
-  logic                       issue_prea;
   logic                       issue_refpb;
   logic                       issue_refab;
   logic                       issue_activate;  // ACT or REFPB, both count for tRRD and tFAW
   logic                       issue_any;
-  bank_mask_t                 issue_row_bank;  // ACT, PRE or REFPB
   bank_mask_t                 issue_ap_bank;
   bank_mask_t                 issue_hit_bank;  // column of the search direction
   logic       [          1:0] issue_reads;
@@ -113,8 +150,6 @@ module sbm_scheduler
   end
 
   assign issue_act      = row_issue_q.cmd == ROW_ACT;
-  assign issue_pre      = row_issue_q.cmd == ROW_PRE;
-  assign issue_prea     = row_issue_q.cmd == ROW_PREA;
   assign issue_refpb    = row_issue_q.cmd == ROW_REFPB;
   assign issue_refab    = row_issue_q.cmd == ROW_REFAB;
   assign issue_activate = issue_act || issue_refpb;
@@ -124,15 +159,12 @@ module sbm_scheduler
   assign issue_fwds     = count2(issue_fwd);
 
   always_comb begin
-    issue_row_bank = '0;
     issue_ap_bank  = '0;
     issue_hit_bank = '0;
-    if (issue_act || issue_pre || issue_refpb) issue_row_bank[row_issue_q.bank] = 1'b1;
     for (int s = 0; s < COL_SLOTS; s++) begin
-      if (issue_dram[s]) begin
-        if (col_issue_q[s].ap) issue_ap_bank[col_issue_q[s].bank] = 1'b1;
-        if (col_issue_q[s].write == dir_write_q) issue_hit_bank[col_issue_q[s].bank] = 1'b1;
-      end
+      issue_ap_bank = issue_ap_bank | (col_bank_q[s] & {NUM_BANKS{col_issue_q[s].ap}});
+      issue_hit_bank = issue_hit_bank |
+          (col_bank_q[s] & {NUM_BANKS{col_issue_q[s].write == dir_write_q}});
     end
   end
 
@@ -220,7 +252,7 @@ module sbm_scheduler
           logic same;
           logic ccd;
           k    = 2'(s - p + 1);
-          same = col_issue_q[p].bank[BANK_W-1:BA_W] == BG_W'(g);
+          same = col_group_q[p][g];
           ccd  = same ? gap_ok_q.ccd_l[k] : gap_ok_q.ccd_s[k];
           if (issue_dram[p]) begin
             if (!ccd) begin
@@ -258,11 +290,11 @@ module sbm_scheduler
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic col_pre_gap;
-      bank_settling[b] = issue_row_bank[b] || issue_ap_bank[b] || issue_prea || issue_refab;
+      bank_settling[b] = row_settle_q[b] || issue_ap_bank[b];
       open_bank[b] = timing_bank_ready[b].open;
       col_pre_gap = 1'b1;
       for (int s = 0; s < COL_SLOTS; s++) begin
-        if (issue_dram[s] && col_issue_q[s].bank == bank_t'(b)) begin
+        if (col_bank_q[s][b]) begin
           if (!(col_issue_q[s].write ? gap_ok_q.wr_pre[s] : gap_ok_q.rtp[s])) col_pre_gap = 1'b0;
         end
       end
@@ -464,8 +496,7 @@ module sbm_scheduler
   logic  [COL_SLOTS-1:0][PORT_W-1:0] slot_port;
   bank_t [COL_SLOTS-1:0]             slot_bank;
   col_t  [COL_SLOTS-1:0]             slot_col;
-  logic  [COL_SLOTS-1:0]             slot_ap_bank;
-  logic  [COL_SLOTS-1:0]             slot_ap_switch;
+  logic  [COL_SLOTS-1:0]             slot_ap;
   logic  [          1:0]             pick_count;
 
   sbm_sched_col_pick u_col_pick (
@@ -490,6 +521,8 @@ module sbm_scheduler
       .fwd_ok1            (fwd_ok1),
       .fwd_ok2            (fwd_ok2),
       .end_now            (batch_end[0]),
+      .end_one            (batch_end[1]),
+      .end_two            (batch_end[2]),
       .last_write         (last_write),
       .slot_valid         (slot_valid),
       .slot_ptr           (slot_ptr),
@@ -497,8 +530,7 @@ module sbm_scheduler
       .slot_port          (slot_port),
       .slot_bank          (slot_bank),
       .slot_col           (slot_col),
-      .slot_ap_bank       (slot_ap_bank),
-      .slot_ap_switch     (slot_ap_switch),
+      .slot_ap            (slot_ap),
       .pick_count         (pick_count)
   );
 
@@ -522,14 +554,7 @@ module sbm_scheduler
     endcase
   end
 
-  // Columns of the search that ends the batch close their page unless the other queue holds a
-  // hit on it.
-  logic [COL_SLOTS-1:0] slot_ap;
-
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_col_issue
-    assign slot_ap[s] = slot_valid[s] && !slot_fwd[s] &&
-        (slot_ap_bank[s] || (switch_now && slot_ap_switch[s]));
-
     always_comb begin
       col_issue_d[s] = '{
           valid: slot_valid[s],

@@ -8,24 +8,27 @@ module sbm_scheduler_chk
     parameter int unsigned WDATA_DELAY_MAX = 16
 ) (
     /* verilator lint_off UNUSEDSIGNAL */  // a checker reads only the fields it checks
-    input logic                           clk,
-    input logic                           rst_n,
-    input cfg_t                           cfg,
-    input q_view_t      [QUEUE_DEPTH-1:0] rq_view,
-    input q_view_t      [QUEUE_DEPTH-1:0] wq_view,
-    input bank_ready_t  [  NUM_BANKS-1:0] timing_bank_ready,
-    input col_issue_t   [  COL_SLOTS-1:0] col_issue_d,        // this cycle's search
-    input row_cmd_t                       row_issue_d,
-    input col_issue_t   [  COL_SLOTS-1:0] col_issue_q,        // the issue registers
-    input row_cmd_t                       row_issue_q,
-    input pwr_pc_ctrl_t                   pwr_pc_ctrl,
-    input logic         [   CREDIT_W-1:0] tag_credit_q,
-    input logic         [   CREDIT_W-1:0] fwd_credit_q,
-    input logic         [  COL_SLOTS-1:0] fire_write,
-    input logic                           col_s1_fwd0,
-    input logic                           col_s1_fwd1,
-    input logic                           dir_write_q,
-    input logic         [   QCOUNT_W-1:0] rq_count
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input cfg_t                                       cfg,
+    input q_view_t      [QUEUE_DEPTH-1:0]             rq_view,
+    input q_view_t      [QUEUE_DEPTH-1:0]             wq_view,
+    input bank_ready_t  [  NUM_BANKS-1:0]             timing_bank_ready,
+    input col_issue_t   [  COL_SLOTS-1:0]             col_issue_d,        // this cycle's search
+    input row_cmd_t                                   row_issue_d,
+    input col_issue_t   [  COL_SLOTS-1:0]             col_issue_q,        // the issue registers
+    input row_cmd_t                                   row_issue_q,
+    input bank_mask_t   [  COL_SLOTS-1:0]             col_bank_q,
+    input logic         [  COL_SLOTS-1:0][NUM_BG-1:0] col_group_q,
+    input bank_mask_t                                 row_settle_q,
+    input pwr_pc_ctrl_t                               pwr_pc_ctrl,
+    input logic         [   CREDIT_W-1:0]             tag_credit_q,
+    input logic         [   CREDIT_W-1:0]             fwd_credit_q,
+    input logic         [  COL_SLOTS-1:0]             fire_write,
+    input logic                                       col_s1_fwd0,
+    input logic                                       col_s1_fwd1,
+    input logic                                       dir_write_q,
+    input logic         [   QCOUNT_W-1:0]             rq_count
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -267,6 +270,34 @@ module sbm_scheduler_chk
       dir_write_q && writes != 2'd0 && rq_count != '0
       |-> writes_now <= int'(cfg.max_write_batch));
 
+  // DECODED ISSUE REGISTERS
+  bank_mask_t [COL_SLOTS-1:0]             col_bank_expect;
+  logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_expect;
+  bank_mask_t                             row_settle_expect;
+
+  always_comb begin
+    col_bank_expect  = '0;
+    col_group_expect = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (col_issue_q[s].valid && !col_issue_q[s].fwd) begin
+        col_bank_expect[s][col_issue_q[s].bank] = 1'b1;
+        col_group_expect[s][col_issue_q[s].bank[BANK_W-1:BA_W]] = 1'b1;
+      end
+    end
+    case (row_issue_q.cmd)
+      ROW_PREA, ROW_REFAB: row_settle_expect = '1;
+      ROW_ACT, ROW_PRE, ROW_REFPB: row_settle_expect = bank_mask_t'(1) << row_issue_q.bank;
+      default: row_settle_expect = '0;
+    endcase
+  end
+
+  col_bank_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) col_bank_q == col_bank_expect);
+  col_group_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) col_group_q == col_group_expect);
+  row_settle_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) row_settle_q == row_settle_expect);
+
   // WRITE-BUFFER READ PORTS
   port0_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) !(col_s1_fwd0 && fire_write[0]));
@@ -289,6 +320,9 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .row_issue_d      (row_issue_d),
     .col_issue_q      (col_issue_q),
     .row_issue_q      (row_issue_q),
+    .col_bank_q       (col_bank_q),
+    .col_group_q      (col_group_q),
+    .row_settle_q     (row_settle_q),
     .pwr_pc_ctrl      (pwr_pc_ctrl),
     .tag_credit_q     (tag_credit_q),
     .fwd_credit_q     (fwd_credit_q),
