@@ -269,7 +269,10 @@ def main():
     control, other = candidates()
     control = [e for e in control if (e["file"], e["old"], e["context"]) not in taken]
     other = [e for e in other if (e["file"], e["old"], e["context"]) not in taken]
-    control_count = min((count + 1) // 2, len(control))
+    # Added rows keep the whole table half control logic.
+    have_control = sum(row["kind"] == "control" for row in rows)
+    want_control = (len(rows) + count + 1) // 2 - have_control
+    control_count = min(max(0, min(count, want_control)), len(control))
     picks = shuf(control, seed)[:control_count]
     picks += shuf(other, seed + 1)[:count - control_count]
     if len(picks) < count:
