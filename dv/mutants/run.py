@@ -100,13 +100,11 @@ def load_runner(tree, jobs):
     return runner
 
 
-# Unit testbenches take the coverage counters of make test, which change no outcome, so that the
-# reference build is found in the compiler cache that make test filled.
 def run_test(tree, test_name, jobs, reference=None):
     """Outcome per seed: {seed: 'pass' | 'fail' | 'timeout'}, or a string for a failed build.
     Against a reference, only the seeds that passed there run, up to the first that fails."""
     runner = load_runner(tree, jobs)
-    unit, unit_builds = runner.unit_tests(runner.COVERAGE_FLAGS)
+    unit, unit_builds = runner.unit_tests([])
     top, top_builds = runner.top_tests([], jobs)
     builds = {**unit_builds, **top_builds}
     tests = [test for test in unit + top if test.name == test_name]
@@ -233,9 +231,9 @@ def main():
                                        capture_output=True, text=True, check=True).stdout.strip()
     else:
         shutil.rmtree(build / "baseline" / "tree", ignore_errors=True)
-    runner = load_runner(ROOT, args.jobs)
-    runner.use_cache(build / "ccache")
-    cache_start = runner.cache_counts()
+    # No compiler cache for the copies. A precompiled header found in the cache names the files
+    # of the copy that made it, and that copy may be gone or hold another fault.
+    os.environ["CCACHE_DISABLE"] = "1"
 
     # BASELINES
     references = {}
@@ -267,9 +265,6 @@ def main():
         print(f"mutants: {row['id']} {row['status']} ({row['file']}: {row['old']})")
     if args.record:
         write_table(rows)
-    if cache_start:
-        hits, misses = (now - then for now, then in zip(runner.cache_counts(), cache_start))
-        print(f"mutants: compiler cache {hits} hits, {misses} misses")
     killed = sum(row["status"] == "killed" for row in selected)
     print(f"mutants: {len(selected)} run, {killed} killed, {len(selected) - killed - len(failed)} "
           f"waived, {len(failed)} failed")
