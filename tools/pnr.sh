@@ -53,7 +53,11 @@ if [ -f "$results/6_final.v" ]; then
   for parameter in "$@"; do
     parameters="$parameters -G $parameter"
   done
-  gatesyn ref --top "$unit" --ignore-assertions -D SBM_SYNTH_MACROS=1 $parameters \
+  macro_libs=
+  for lib in $(make -s -f "$FLOW_HOME/Makefile" $flow_args print-ADDITIONAL_LIBS | sed 's/^[^:]*: *//'); do
+    macro_libs="$macro_libs --lib $lib"
+  done
+  gatesyn ref --top "$unit" --ignore-assertions -D SBM_SYNTH_MACROS=1 $parameters $macro_libs \
     --findings "$eq/in/findings.txt" -o "$eq/in/ref.v" $(grep -v '^\s*$' rtl/sbm_top.f) > "$eq/ref.log" 2>&1
   cp "$results/6_final.v" "$eq/in/net.v"
   cp -r "$out/synth/stages" "$eq/in/stages"
