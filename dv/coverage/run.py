@@ -24,7 +24,7 @@ def load_runner(build):
 
 
 def read_exclusions():
-    """(glob, reason) pairs; a line without a reason is refused."""
+    """(glob or cover:POINT, reason) pairs; a line without a reason is refused."""
     rules = []
     for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         line = raw.split("#", 1)[0].strip()
@@ -99,7 +99,8 @@ def report_lines(info, rules, shipped):
     print(f"{'total':32} {line_percent:6.1f}% {totals[1]:>5}/{totals[0]:<5}"
           f"{branch_percent:6.1f}% {totals[3]:>5}/{totals[2]:<5}")
     for glob, why in rules:
-        print(f"excluded {glob}: {why}")
+        if not glob.startswith("cover:"):
+            print(f"excluded {glob}: {why}")
     if line_percent < MINIMUM or branch_percent < MINIMUM:
         problems.append(f"below {MINIMUM:.0f}% (lines {line_percent:.1f}%, "
                         f"branches {branch_percent:.1f}%)")
@@ -137,8 +138,12 @@ def report_points(files, binary):
         problems.append(f"cover point {name} is in no cover file")
     never = sorted(name for name, count in totals.items() if count == 0)
     print(f"cover points: {len(totals) - len(never)} of {len(totals)} hit over {len(files)} runs")
+    excluded = {rule[len("cover:"):]: why for rule, why in read_exclusions() if rule.startswith("cover:")}
     for name in never:
-        problems.append(f"cover point {name} never hit")
+        if name in excluded:
+            print(f"cover point {name} excluded: {excluded[name]}")
+        else:
+            problems.append(f"cover point {name} never hit")
     return problems
 
 
