@@ -294,111 +294,120 @@ that the ports give. A write beat counts as waiting for the DFI from its W hands
 block, which can only overstate the write queue, and an RD is matched to the oldest outstanding read
 of its block, which can only understate a bypass count.
 
-============================  ============================================================================================
-Point                         Event
-============================  ============================================================================================
-``read_fixed``                An OKAY FIXED read burst is accepted.
-``read_incr``                 An OKAY INCR read burst is accepted.
-``read_wrap``                 An OKAY WRAP read burst is accepted.
-``write_fixed``               An OKAY FIXED write burst is accepted.
-``write_incr``                An OKAY INCR write burst is accepted.
-``write_wrap``                An OKAY WRAP write burst is accepted.
-``size_0``                    An OKAY burst with AxSIZE 0 is accepted.
-``size_1``                    An OKAY burst with AxSIZE 1 is accepted.
-``size_2``                    An OKAY burst with AxSIZE 2 is accepted.
-``size_3``                    An OKAY burst with AxSIZE 3 is accepted.
-``size_4``                    An OKAY burst with AxSIZE 4 is accepted.
-``size_5``                    An OKAY burst with AxSIZE 5 is accepted.
-``wrap_2``                    An OKAY WRAP burst of 2 beats is accepted.
-``wrap_4``                    An OKAY WRAP burst of 4 beats is accepted.
-``wrap_8``                    An OKAY WRAP burst of 8 beats is accepted.
-``wrap_16``                   An OKAY WRAP burst of 16 beats is accepted.
-``burst_over_128``            A burst of more than 128 beats is accepted.
-``write_partial_strobe``      A write beat sets some but not all strobes of its own byte lanes.
-``write_no_strobe``           A write beat sets no strobe.
-``exclusive_okay``            An exclusive access gets OKAY.
-``qos_high_class``            A burst arrives with AxQOS at or above QOS_HIGH.
-``port_urgent``               A port raises AWVALID or ARVALID while its urgent bit is high.
-``error_size``                A burst with AxSIZE above 5 is accepted.
-``error_wrap_length``         A WRAP burst of an illegal length is accepted.
-``error_burst_type``          A burst with AxBURST 3 is accepted.
-``error_decode``              A burst above 1 GiB with an otherwise legal shape is accepted.
-``resp_read_slverr``          An R beat carries SLVERR.
-``resp_read_decerr``          An R beat carries DECERR.
-``resp_write_slverr``         A B carries SLVERR.
-``resp_write_decerr``         A B carries DECERR.
-``r_backpressure``            RVALID is high while the master holds RREADY low.
-``b_backpressure``            BVALID is high while the master holds BREADY low.
-``aw_stall``                  AWVALID waits for AWREADY after INIT_DONE.
-``w_stall``                   WVALID waits for WREADY after INIT_DONE.
-``ar_stall``                  ARVALID waits for ARREADY after INIT_DONE.
-``return_partition_full``     One port has 64 read beats of one pseudo-channel between AR and R.
-``raw_after_b``               A read of a block is accepted after the B of a write to it.
-``raw_forward``               A read returns with no RD to its block between its AR and its R, so it was forwarded.
-``raw_forward_write_issued``  A forwarded read whose block had a WR on the DFI between its AR and R.
-``forward_long_rl``           A read is forwarded while RL is 48 or more.
-``raw_partial_order``         A read that found a partial write to its block still waiting for the DFI returns after that
-                              WR and an RD of the block behind it.
-``raw_partial_low_queue``     As raw_partial_order, with fewer than WQ_LOW write beats of the pseudo-channel waiting at
-                              the AR.
-``waw_cross_port``            A write beat is accepted while another port still waits for the B of a write to the same
-                              block.
-``waw_ordered_by_b``          A write to a block is accepted (AW) after the B of another port's write to it.
-``same_id_reads_one_block``   A read beat is accepted while an older beat of the same port and ID to the same block waits
-                              for R.
-``page_hit_read``             An RD is not the first column since its bank's ACT.
-``page_hit_write``            A WR is not the first column since its bank's ACT.
-``page_run_16``               A bank takes 16 columns after one ACT.
-``switch_page_hit``           A column in a new direction goes to a row that the other direction used, with no ACT in
-                              between.
-``run_end_reopen``            A bank closed by auto-precharge is opened again to the same row with no refresh in between.
-``write_stall_read_hits``     A read page hit issues while a port has held AWVALID or WVALID without ready for 16 cycles.
-``pre_with_write_hits``       In adaptive mode a PRE closes a row that accepted write beats still target.
-``pre_conflict_read``         After such a PRE the bank opens another row and its first column is an RD.
-``bypass_saturated``          A read beat is passed by BYPASS_LIMIT RDs to other rows of its bank from beats accepted at
-                              least 8 cycles after it.
-``bypass_oldest_other_bank``  As bypass_saturated, while the oldest unissued read of the pseudo-channel is in another
-                              bank.
-``bypass_limit_1``            As bypass_saturated, with BYPASS_LIMIT 1.
-``bypass_limit_4``            As bypass_saturated, with BYPASS_LIMIT 4.
-``bypass_limit_8``            As bypass_saturated, with BYPASS_LIMIT 8.
-``bypass_limit_15``           As bypass_saturated, with BYPASS_LIMIT 15.
-``mode_closed``               A column issues at least 16 cycles after POLICY.MODE was set to closed.
-``mode_adaptive``             A column issues at least 16 cycles after POLICY.MODE was set to adaptive.
-``mode_open``                 A column issues at least 16 cycles after POLICY.MODE was set to open.
-``mode_change_in_traffic``    POLICY.MODE changes while AXI bursts are outstanding.
-``read_batch_short``          A write batch follows fewer than MIN_READ_BATCH RDs of the read batch.
-``read_batch_min``            A write batch follows MIN_READ_BATCH to MIN_READ_BATCH + 3 RDs of the read batch.
-``write_batch_max``           A run of exactly MAX_WRITE_BATCH WRs is followed by an RD.
-``write_saturated_read``      An RD issues while at least WQ_HIGH write beats of its pseudo-channel wait for the DFI.
-``refresh_per_bank``          A REFPB issues after the init table.
-``refresh_all_bank``          A REFAB issues after the init table.
-``refresh_mid_run``           A bank that took two or more columns after its ACT is refreshed and opened again to the same
-                              row.
-``refresh_postponed``         The refresh debt of a pseudo-channel reaches 2.
-``refresh_urgent``            The refresh debt reaches one below the urgent level, where the controller's own count
-                              can already be urgent.
-``refresh_pulled_in``         The refresh debt goes below zero.
-``power_down_entry``          PDE is placed.
-``power_down_exit``           PDX is placed.
-``pd_pages_open``             PDE follows a PRE or PREA that closed an open bank, with no column in between.
-``pd_exit_access``            PDX is placed with AXI work outstanding or a valid raised within 8 cycles.
-``pd_exit_refresh``           PDX is placed with no AXI activity and the next row command is a refresh.
-``sr_entry``                  SRE is placed.
-``sr_exit``                   SRX is placed.
-``sr_under_traffic``          SRE follows an SR_REQ write made with 8 or more beats outstanding.
-``sr_drain_raw``              Between SR_REQ and SRE an RD follows a partial WR to the same block.
-``init_register_start``       ``dfi_init_start`` rises after a CTRL.INIT_START write.
-``init_auto_start``           ``dfi_init_start`` rises with no CTRL.INIT_START write since reset.
-``init_custom_table``         An INIT register is written before initialization starts.
-``apb_error``                 An APB transfer ends with PSLVERR.
-``apb_locked_write``          A write to a timing, map or init register after initialization started gets PSLVERR.
-``counter_clear``             CTRL is written with CNT_CLEAR set.
-``counter_freeze``            CTRL is written with CNT_FREEZE set.
-``reset_mid_traffic``         Reset is asserted after INIT_DONE with AXI bursts outstanding.
-``reset_first_cycle_axi``     A master raises AWVALID, WVALID or ARVALID in the first cycle after reset.
-``reset_first_cycle_apb``     An APB setup phase falls in the first cycle after reset.
-``dfi_data_all_busy``         All eight data phases of both pseudo-channels carry data in one cycle.
-``read_latency_long``         A read beat takes 1,000 cycles or more from AR to R.
-``all_ports_read_write``      Every port has reads and writes outstanding at once.
-============================  ============================================================================================
+================================  ============================================================================================
+Point                             Event
+================================  ============================================================================================
+``read_fixed``                    An OKAY FIXED read burst is accepted.
+``read_incr``                     An OKAY INCR read burst is accepted.
+``read_wrap``                     An OKAY WRAP read burst is accepted.
+``write_fixed``                   An OKAY FIXED write burst is accepted.
+``write_incr``                    An OKAY INCR write burst is accepted.
+``write_wrap``                    An OKAY WRAP write burst is accepted.
+``size_0``                        An OKAY burst with AxSIZE 0 is accepted.
+``size_1``                        An OKAY burst with AxSIZE 1 is accepted.
+``size_2``                        An OKAY burst with AxSIZE 2 is accepted.
+``size_3``                        An OKAY burst with AxSIZE 3 is accepted.
+``size_4``                        An OKAY burst with AxSIZE 4 is accepted.
+``size_5``                        An OKAY burst with AxSIZE 5 is accepted.
+``wrap_2``                        An OKAY WRAP burst of 2 beats is accepted.
+``wrap_4``                        An OKAY WRAP burst of 4 beats is accepted.
+``wrap_8``                        An OKAY WRAP burst of 8 beats is accepted.
+``wrap_16``                       An OKAY WRAP burst of 16 beats is accepted.
+``burst_over_128``                A burst of more than 128 beats is accepted.
+``write_partial_strobe``          A write beat sets some but not all strobes of its own byte lanes.
+``write_no_strobe``               A write beat sets no strobe.
+``exclusive_okay``                An exclusive access gets OKAY.
+``qos_high_class``                A burst arrives with AxQOS at or above QOS_HIGH.
+``port_urgent``                   A port raises AWVALID or ARVALID while its urgent bit is high.
+``error_size``                    A burst with AxSIZE above 5 is accepted.
+``error_wrap_length``             A WRAP burst of an illegal length is accepted.
+``error_burst_type``              A burst with AxBURST 3 is accepted.
+``error_decode``                  A burst above 1 GiB with an otherwise legal shape is accepted.
+``resp_read_slverr``              An R beat carries SLVERR.
+``resp_read_decerr``              An R beat carries DECERR.
+``resp_write_slverr``             A B carries SLVERR.
+``resp_write_decerr``             A B carries DECERR.
+``r_backpressure``                RVALID is high while the master holds RREADY low.
+``b_backpressure``                BVALID is high while the master holds BREADY low.
+``aw_stall``                      AWVALID waits for AWREADY after INIT_DONE.
+``w_stall``                       WVALID waits for WREADY after INIT_DONE.
+``ar_stall``                      ARVALID waits for ARREADY after INIT_DONE.
+``return_partition_full``         One port has 64 read beats of one pseudo-channel between AR and R.
+``raw_after_b``                   A read of a block is accepted after the B of a write to it.
+``raw_forward``                   A read returns with no RD to its block between its AR and its R, so it was forwarded.
+``raw_forward_write_issued``      A forwarded read whose block had a WR on the DFI between its AR and R.
+``forward_long_rl``               A read is forwarded while RL is 48 or more.
+``raw_partial_order``             A read that found a partial write to its block still waiting for the DFI returns after that
+                                  WR and an RD of the block behind it.
+``raw_partial_low_queue``         As raw_partial_order, with fewer than WQ_LOW write beats of the pseudo-channel waiting at
+                                  the AR.
+``waw_cross_port``                A write beat is accepted while another port still waits for the B of a write to the same
+                                  block.
+``waw_ordered_by_b``              A write to a block is accepted (AW) after the B of another port's write to it.
+``same_id_reads_one_block``       A read beat is accepted while an older beat of the same port and ID to the same block waits
+                                  for R.
+``page_hit_read``                 An RD is not the first column since its bank's ACT.
+``page_hit_write``                A WR is not the first column since its bank's ACT.
+``page_run_16``                   A bank takes 16 columns after one ACT.
+``switch_page_hit``               A column in a new direction goes to a row that the other direction used, with no ACT in
+                                  between.
+``run_end_reopen``                A bank closed by auto-precharge is opened again to the same row with no refresh in between.
+``write_stall_read_hits``         A read page hit issues while a port has held AWVALID or WVALID without ready for 16 cycles.
+``pre_with_write_hits``           In adaptive mode a PRE closes a row that accepted write beats still target.
+``pre_conflict_read``             After such a PRE the bank opens another row and its first column is an RD.
+``bypass_saturated``              A read beat is passed by BYPASS_LIMIT RDs to other rows of its bank from beats accepted at
+                                  least 8 cycles after it.
+``bypass_oldest_other_bank``      As bypass_saturated, while the oldest unissued read of the pseudo-channel is in another
+                                  bank.
+``bypass_limit_1``                As bypass_saturated, with BYPASS_LIMIT 1.
+``bypass_limit_4``                As bypass_saturated, with BYPASS_LIMIT 4.
+``bypass_limit_8``                As bypass_saturated, with BYPASS_LIMIT 8.
+``bypass_limit_15``               As bypass_saturated, with BYPASS_LIMIT 15.
+``mode_closed``                   A column issues at least 16 cycles after POLICY.MODE was set to closed.
+``mode_adaptive``                 A column issues at least 16 cycles after POLICY.MODE was set to adaptive.
+``mode_open``                     A column issues at least 16 cycles after POLICY.MODE was set to open.
+``mode_change_in_traffic``        POLICY.MODE changes while AXI bursts are outstanding.
+``read_batch_short``              A write batch follows fewer than MIN_READ_BATCH RDs of the read batch.
+``read_batch_min``                A write batch follows MIN_READ_BATCH to MIN_READ_BATCH + 3 RDs of the read batch.
+``write_batch_max``               A run of exactly MAX_WRITE_BATCH WRs is followed by an RD.
+``write_saturated_read``          An RD issues while at least WQ_HIGH write beats of its pseudo-channel wait for the DFI.
+``refresh_per_bank``              A REFPB issues after the init table.
+``refresh_all_bank``              A REFAB issues after the init table.
+``refresh_mid_run``               A bank that took two or more columns after its ACT is refreshed and opened again to the same
+                                  row.
+``refresh_postponed``             The refresh debt of a pseudo-channel reaches 2.
+``refresh_urgent``                The refresh debt reaches one below the urgent level, where the controller's own count
+                                  can already be urgent.
+``refresh_pulled_in``             The refresh debt goes below zero.
+``power_down_entry``              PDE is placed.
+``power_down_exit``               PDX is placed.
+``pd_pages_open``                 PDE follows a PRE or PREA that closed an open bank, with no column in between.
+``pd_exit_access``                PDX is placed with AXI work outstanding or a valid raised within 8 cycles.
+``pd_exit_refresh``               PDX is placed with no AXI activity and the next row command is a refresh.
+``sr_entry``                      SRE is placed.
+``sr_exit``                       SRX is placed.
+``sr_under_traffic``              SRE follows an SR_REQ write made with 8 or more beats outstanding.
+``sr_drain_raw``                  Between SR_REQ and SRE an RD follows a partial WR to the same block.
+``init_register_start``           ``dfi_init_start`` rises after a CTRL.INIT_START write.
+``init_auto_start``               ``dfi_init_start`` rises with no CTRL.INIT_START write since reset.
+``init_custom_table``             An INIT register is written before initialization starts.
+``apb_error``                     An APB transfer ends with PSLVERR.
+``apb_locked_write``              A write to a timing, map or init register after initialization started gets PSLVERR.
+``counter_clear``                 CTRL is written with CNT_CLEAR set.
+``counter_freeze``                CTRL is written with CNT_FREEZE set.
+``reset_mid_traffic``             Reset is asserted after INIT_DONE with AXI bursts outstanding.
+``reset_first_cycle_axi``         A master raises AWVALID, WVALID or ARVALID in the first cycle after reset.
+``reset_first_cycle_apb``         An APB setup phase falls in the first cycle after reset.
+``dfi_data_all_busy``             All eight data phases of both pseudo-channels carry data in one cycle.
+``read_latency_long``             A read beat takes 1,000 cycles or more from AR to R.
+``all_ports_read_write``          Every port has reads and writes outstanding at once.
+``dual_column_consecutive``       Two cycles in a row each carry two columns of one pseudo-channel.
+``act_column_next_cycle``         The first column after an ACT comes in the next cycle. Excluded from the coverage target,
+                                  because the two-stage issue loop never gives it.
+``ap_close_new_hit``              A column with auto-precharge is followed by an access to its page that needs a new ACT.
+``refresh_with_waiting_read``     A refresh of a bank issues while a read of that bank has waited 8 cycles or more.
+``act_after_refresh``             An ACT follows a refresh of its bank within one cycle of tRFC.
+``bypass_consecutive_hits``       A column hit that bypasses a waiting request comes in the cycle after a hit to its bank.
+``bypass_limit_hits_waiting``     A request reaches the bypass limit while a younger hit to its bank waits.
+``raw_partial_release_at_once``   A read behind a partial write issues within the turnaround and two cycles of that write.
+================================  ============================================================================================
