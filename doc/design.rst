@@ -2,7 +2,7 @@ Sanibel-HBMC design notes
 =========================
 
 These notes describe how the controller is built inside. What is seen at the ports and registers is
-specified in the interface specification (doc/interface.rst), which wins where the two disagree.
+specified in the Sanibel-HBMC interface specification, which wins where the two disagree.
 
 Units
 -----
@@ -10,28 +10,31 @@ Units
 Every unit runs on ``clk``. The reset input is synchronized once in ``sbm_rst_sync`` and drives the
 asynchronous reset of every control flop.
 
-=======================  =========  ==============================================================
-Unit                     Instances  Owns
-=======================  =========  ==============================================================
-``sbm_axi_port``         4          AXI channels, burst split, strobes, B order
-``sbm_axi_port_read``    4          Return slot reservation, read accesses, per-ID R order
-``sbm_addr_map``         8          Bit-select decode and XOR bank hash, one per port and direction
-``sbm_port_arb``         4          Two grants per cycle into one queue, credits, QoS and urgency
-``sbm_pc``               2          One pseudo-channel engine (the six units below)
-``sbm_read_queue``       2          Read CAM, payload, RAW wait and forward flags
-``sbm_write_queue``      2          Write CAM, payload, write data buffer, RAW lookup
-``sbm_reorder_cam``      4          Self-compacting age-ordered CAM inside each queue
-``sbm_page_policy``      2          Hit updates, page match, auto-precharge, bypass counts
-``sbm_bank_timing``      2          Bank state and every inter-command constraint
-``sbm_scheduler``        2          Column and row picks, batching, command and data pipeline
-``sbm_refresh``          2          Per-bank and all-bank refresh, debt, pull-in
-``sbm_read_return``      1          Read data assembly and the return buffers
-``sbm_read_return_pc``   2          Tag, forward and beat FIFOs of one pseudo-channel
-``sbm_init_power``       1          Init table, power-down, self-refresh
-``sbm_regs``             1          APB4 registers and counters
-``sbm_dfi_mux``          1          Places both pseudo-channels on the four DFI phases
-``sbm_ram_1r1w``         many       RAM wrapper, flops or register-file macros
-=======================  =========  ==============================================================
+========================  =========  ==============================================================
+Unit                      Instances  Owns
+========================  =========  ==============================================================
+``sbm_axi_port``          4          AXI channels, burst split, strobes, B order
+``sbm_axi_port_read``     4          Return slot reservation, read accesses, per-ID R order
+``sbm_addr_map``          8          Bit-select decode and XOR bank hash, one per port and direction
+``sbm_port_arb``          4          Two grants per cycle into one queue, credits, QoS and urgency
+``sbm_pc``                2          One pseudo-channel: queues, policy, timing, scheduler, refresh
+``sbm_read_queue``        2          Read CAM, payload, RAW wait and forward flags
+``sbm_write_queue``       2          Write CAM, payload, write data buffer, RAW lookup
+``sbm_reorder_cam``       4          Self-compacting age-ordered CAM inside each queue
+``sbm_page_policy``       2          Hit updates, page match, auto-precharge, bypass counts
+``sbm_bank_timing``       2          Bank state and every inter-command constraint
+``sbm_scheduler``         2          Row pick, batching, issue registers and their correction
+``sbm_sched_col_pick``    2          Column search, 16 (bank group, port) searches and two picks
+``sbm_sched_issue_pipe``  2          Command and write-data pipeline behind the issue registers
+``sbm_refresh``           2          Per-bank and all-bank refresh, debt, pull-in
+``sbm_read_return``       1          Read data assembly and the return buffers
+``sbm_read_return_pc``    2          Tag, forward and beat FIFOs of one pseudo-channel
+``sbm_init_power``        1          Init table, power-down, self-refresh
+``sbm_regs``              1          APB4 registers
+``sbm_counters``          1          Event and cycle counters behind the registers
+``sbm_dfi_mux``           1          Places both pseudo-channels on the four DFI phases
+``sbm_ram_1r1w``          many       RAM wrapper, flops or register-file macros
+========================  =========  ==============================================================
 
 Data flow
 ---------
@@ -88,18 +91,26 @@ Reorder queues
 --------------
 
 Each queue is a 64-entry CAM whose position is age. Only the arbitration fields move: valid, bank,
-row, column, port, hit, issued, bypass count, RAW state and a pointer into the payload flops. The
-payload is written once at insert and read once at issue. Two entries can be pushed at the tail and
-two popped from any position in one cycle. The compaction select comes from the registered issued
-marks, so each entry takes its next value from itself, +1 or +2, through one level of muxes. The
-payload arrays sit behind the RAM wrapper. It has one write and one read port, so each insert lane
-writes its own copy per read port, and a bit per pointer says which lane wrote last. The write
-queue's entries and write-buffer slots are parameters, so it can be laid out at a reduced size.
+row, column, port, hit, issued, bypass count, RAW state and a pointer into the payload RAM. The
+pointer comes from a free list and never moves. Two entries can be pushed at the tail and two
+popped from any position in one cycle. The compaction select comes from the registered issued
+marks, so each entry takes its next value from itself, +1 or +2, through one level of muxes.
+
+The payload is written once and read by pointer. A read's payload (return slot and forward source
+slot) is written one cycle after its insert, when the write queue has read the source slot, and
+is read at issue. A write's payload is its write-buffer slot, read at issue and by the RAW lookup
+for the youngest match, so the slot of a match arrives one cycle after the lookup. The payload
+arrays sit behind the RAM wrapper, which has one write and one read port. Each insert lane
+therefore writes its own copy per read port, and a bit per pointer says which lane wrote last.
+
+The write queue takes its entries (``DEPTH``) and write-buffer slots (``SLOTS``) as parameters, so
+it can be laid out at a reduced size. Both default to the full size (64 and 128).
 
 The write buffer holds 128 slots per pseudo-channel as two copies (one per column slot) of two
-banks (even and odd slots). Each bank is a 64 x 256 RAM with one read and one write port, so two
-inserts and two issue reads per cycle never collide. A slot carries a count of pending forwards and
-returns to its free list only when its data has gone to the DFI and the count is zero.
+banks (even and odd slots). Each bank is a 64 x 288 RAM (data and strobes) with one read and one
+write port, so two inserts and two issue reads per cycle never collide. A slot carries a count of
+pending forwards and returns to its free list only when its data has gone to the DFI and the count
+is zero.
 
 Page policy
 -----------
@@ -180,17 +191,41 @@ t+4    Read data written to the port's R FIFO
 t+5    R valid
 =====  ==========================================================
 
+Init and power sequencer
+------------------------
+
+``sbm_init_power`` is one state machine for the channel. After a start it raises ``dfi_reset_n``
+and ``dfi_init_start``, waits for ``dfi_init_complete``, raises CKE, waits tXS and places the init
+table. The distance to the next entry is kept in CK rather than cycles, so rounding does not add
+up over the entries. The refresh managers get their restart pulse 4 to 7 CK before T0, because
+their first command reaches the DFI two cycles after the sequencer's own. While the sequencer owns
+the command bus the schedulers are held.
+
+In normal operation it counts idle cycles toward power-down. Power-down and self-refresh entry
+both hold the schedulers, close every page, and wait four cycles plus RL + 2 CK before they trust
+the closed status, because commands picked before the hold are still in the pipeline.
+
+Self-refresh entry first holds the arbiters and waits for both pseudo-channels to drain. The drain
+check skips its first cycle. A port granted in the cycle that raises the hold shows in the queue
+counts two cycles later, and an empty status seen one cycle after the hold would close the
+pseudo-channels on a request still on its way in, which would then never issue. The checker
+asserts that the queues stay empty while closing for self-refresh and that SRE follows the close
+within 1,024 cycles.
+
 RAMs
 ----
 
-========================  =============  ============================================
+========================  =============  ================================================
 Array                     Per PC         Implementation
-========================  =============  ============================================
-Write data buffer         128 x 256      2 copies x 2 banks of 64 x 256, 1R1W macros
+========================  =============  ================================================
+Write data buffer         128 x 288      2 copies x 2 banks of 64 x 288, 1R1W macros
 Read return buffer        256 x 256      4 port banks of 64 x 256, 1R1W macros
 Forward data buffer       16 x 256       Flops
-Masks, payloads, lists    under 4 Kbit   Flops
-========================  =============  ============================================
+Read queue payload        64 x 13        4 copies (2 lanes x 2 issue slots), RAM wrapper
+Write queue payload       64 x 6         8 copies (2 lanes x 4 read ports), RAM wrapper
+Masks, lists              under 4 Kbit   Flops
+========================  =============  ================================================
 
-Arrays over 4,096 bits map onto register-file macros of the PDK in synthesis (define
-``SBM_SYNTH_MACROS``), and a simulation model of each macro is kept with the RTL.
+Arrays behind the RAM wrapper that hold over 4,096 bits map onto register-file macros of the PDK
+in synthesis (define ``SBM_SYNTH_MACROS``), and smaller ones stay in flops. A simulation model of
+each macro is kept with the RTL.
