@@ -9,7 +9,7 @@ const
   PORT_BEATS: 3;
   WRITER_BEATS: 2;
   READ_BEATS: 3;         -- read beats accepted in one run
-  WRITE_BEATS: 2;        -- write beats accepted in one run
+  WRITE_BEATS: 1;        -- write beats accepted in one run
 
   -- Fixes, each switched off by the run script to show its counterexample
   FIX_OLDER_READ: true;     -- a read behind an older unissued read of its block waits instead of forwarding

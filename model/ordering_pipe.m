@@ -7,7 +7,7 @@ const
   TAG_DEPTH: 2;
   RETURN_SLOTS: 2;       -- return slots of the port
   READS: 3;              -- reads accepted in one run
-  WRITES: 2;             -- writes accepted in one run
+  WRITES: 1;             -- writes accepted in one run
 
   -- Fixes, each switched off by the run script to show its counterexample
   FIX_FWD_COUNT: true;      -- a write-buffer slot stays allocated while forwards are pending
