@@ -33,7 +33,7 @@ Findings
      - Hang
      - A burst starts on R only when every beat holds a slot, or when it is the port's oldest burst
        with beats outstanding.
-     - ``rr_partition_full``, ``narrow_long_bursts``
+     - ``rr_partition_full``, ``narrow_long_bursts``, ``msg_burst_start`` (``make model``)
    * - R3
      - A read waits on a partial write while the write queue is below its low watermark, so each
        write batch ends as soon as it starts.
@@ -60,13 +60,13 @@ Findings
      - Data corruption
      - A pending-forward count per slot. A slot is freed only when its data has gone to the DFI and
        the count is zero.
-     - ``fwd_slot_reuse``, pipeline model
+     - ``fwd_slot_reuse``, ``pipe_fwd_count`` (``make model``)
    * - R7
      - The free list offers two even write-buffer slots in one cycle, so two inserts hit one RAM bank.
      - Data corruption
      - Separate even and odd free lists, lane 0 even and lane 1 odd, and a second grant only with both
        parities free.
-     - Write queue unit test, parity assertion
+     - ``unit/queues`` with the write-queue checker's ``a_lane_parity`` assertion
    * - R8
      - Auto-precharge is decided a cycle after the pick while a new hit to the same bank is picked in
        that cycle.
@@ -77,12 +77,12 @@ Findings
      - Two 64-entry searches in series for the second column pick need about 35 gate levels.
      - Misses 360 MHz
      - Sixteen parallel (bank group, port) searches, then two picks among 16 candidates.
-     - Synthesis timing at the slow corner
+     - ``make synth`` (slow corner)
    * - R10
      - The RAW lookup reads the write mask through the payload RAM in the insert cycle.
      - Misses 360 MHz
      - A full-mask bit is kept in the write CAM entry.
-     - Synthesis timing at the slow corner
+     - ``make synth`` (slow corner)
    * - R11
      - Four streams from aligned bases share one bank per bank group, which gives about 47% bus use.
      - Target missed
@@ -105,9 +105,9 @@ Findings
        with its last hit, and streaming reaches 46.55% with 2.0 columns per activate.
      - Target missed
      - Default map with col[2:0] above the pseudo-channel bit and two bank groups per stream, eight
-       columns of a page per 512 bytes (specification, Address map). Streaming rises to 67.01% with
-       5.2 columns per activate and stays below target, bound by the read path latency
-       (specification, Read path budget).
+       columns of a page per 512 bytes (specification, Address map). Streaming rises to 67.59% with
+       5.3 columns per activate on the released design and stays below target, bound by the read
+       path latency (specification, Read path budget).
      - ``perf_stream``
    * - C1
      - A younger read forwards from a full write while an older read of the same block and ID waits,
@@ -115,7 +115,8 @@ Findings
      - Data order
      - No forwarding while an older unissued read of the block is queued. The read waits for the
        write instead.
-     - ``same_id_read_monotonic``
+     - ``same_id_read_monotonic``, ``raw_full_behind_older_read``, ``msg_older_read`` (``make
+       model``)
    * - C2
      - After a write batch the RAW or idle trigger starts the next one at once and reads never get a
        turn.
@@ -174,7 +175,7 @@ the requirements and the revised plan and worked the cases below through it.
        older-than masks of the bypass increments compare pointers, and a checker asserts that the
        marked entry holds the pick's pointer.
      - ``pipe_stream_dual_column``, ``unit/reorder_cam`` (picks in consecutive cycles), the reorder
-       CAM proof
+       CAM proof (``make formal``)
    * - P2
      - A REFPB of bank b is picked in cycle t. In t+1 the registered refresh request still names b
        and b still looks idle, so REF b is picked again or an ACT to b goes out inside tRFCpb, and
@@ -216,11 +217,13 @@ its bank (``pipe_act_column_next_cycle``), a column with auto-precharge followed
 same bank (``pipe_ap_close_new_hit``), and a write that releases a read waiting on it
 (``pipe_raw_release``).
 
-One covering test still fails and is listed as a known issue in the README: ``perf_stream`` (R11
-and S1, target 1 is missed with the hash on and the new map). ``batch_read_turn`` (C2) passes since the test counts only
-reads that the specification guarantees to be queued. The synthesis runs named for R9 and R10 show
-that the pick and the RAW lookup are no longer the worst paths, but the full design does not meet
-360 MHz yet.
+Three covering tests still fail and are listed in the README (section Known issues):
+``perf_stream`` (R11, S1 and P5, target 1 is missed with the hash on and the new map),
+``bypass_limit_1`` (P3, target 4 is met, but its separated-hit phase sees no bypassing hit in the
+cycle after a hit) and ``pipe_act_column_next_cycle`` (the two-stage loop gives no column in the
+cycle after its ACT). ``batch_read_turn`` (C2) passes since the test counts only reads that the
+specification guarantees to be queued. The synthesis runs named for R9 and R10 show that the pick
+and the RAW lookup are no longer the worst paths, but the full design does not meet 360 MHz yet.
 
 Test plan
 ---------
@@ -228,11 +231,20 @@ Test plan
 Top-level tests run in the C++ harness with the DRAM model and the reference model on fixed seeds.
 Every test checks data and response order, every DRAM rule and the refresh debt.
 
+- ``init_only``: the default init on a quiet channel, then only refresh and power-down.
+- ``reg_reset``: register reset values, with APB ready in the first cycle after reset.
 - ``single_write_read``: single reads and writes on each port after the default init.
+- ``streaming``: every port writes 256-byte bursts along its own stream and reads back bursts it
+  wrote, some before their B.
+- ``locality``: the locality mix of target 2 with every read checked.
 - ``axi_bursts``: INCR, WRAP and FIXED bursts of every size and length, narrow beats and strobes.
 - ``axi_errors``: DECERR above 1 GiB, SLVERR for size and WRAP length, exclusive access gives OKAY.
 - ``backpressure``: random ready and valid gaps on every channel, full queues at each port.
 - ``raw_forward``: reads after full and partial writes to one block, before and after B.
+- ``raw_partial_order``: one port writes two blocks with partial strobes while the others read
+  them, so every read shows a byte merge of a prefix of the writes.
+- ``raw_full_behind_older_read``: a full write to a block whose older read still waits, then a
+  younger read of the block, which must wait for the write.
 - ``waw_cross_port``: writes to one block from several ports, with and without B ordering.
 - ``same_id_read_monotonic``: same-ID reads of one block around forwarded and waiting reads.
 - ``fwd_slot_reuse``: forwards from writes that issue in the same and next cycles under heavy write
@@ -261,12 +273,15 @@ Every test checks data and response order, every DRAM rule and the refresh debt.
   hits.
 - ``refresh_all_bank``: all-bank mode, both pseudo-channels refresh together, bus use measured.
 - ``refresh_pullin``: idle periods pull refresh in up to the limit.
+- ``power_down_idle``: a quiet channel powers down, and a write and a read wake it.
 - ``pd_pages_open``: power-down requested with pages open in open mode.
 - ``pd_exit_traffic``: accesses and refresh that wake the channel from power-down.
 - ``sr_drain``: self-refresh requested while partial writes and reads of their blocks are still in the
   ports, and while such reads wait in the read queue on writes held back by streaming reads.
 - ``sr_under_traffic``: self-refresh requested under full traffic, entry within 3,000 cycles, exit
   and resume.
+- ``sr_request_after_exit``: SR_REQ set again 0 to 199 cycles after SRX, mostly inside tXS, under a
+  random mix.
 - ``init_custom_table``: a programmed init table, auto start and register start.
 - ``reg_access``: reset values, read-only and unmapped addresses, value rules with PSLVERR.
 - ``reg_lock_after_init``: timing, map and init writes after init start give PSLVERR and keep values.
@@ -282,6 +297,14 @@ Every test checks data and response order, every DRAM rule and the refresh debt.
 - ``qos_urgent_mix``: the random mix with AxQOS, ``port_urgent``, PORT_QOS and PORT_WEIGHT changing
   under traffic.
 - ``perf_stream``, ``perf_locality``, ``perf_random``: targets 1 to 3.
+- ``pipe_stream_dual_column``, ``pipe_refresh_act_per_bank``, ``pipe_refresh_act_all_bank``,
+  ``pipe_act_column_next_cycle``, ``pipe_ap_close_new_hit``, ``pipe_raw_release``: the one-cycle
+  correction of the two-stage issue loop (P1, P2 and the cases after the second table).
+- ``random_mix_stress`` and the other ``_stress`` tests: the random and data tests again with resets
+  in mid-traffic, error bursts, backpressure and register writes under traffic.
+- ``dram_selftest``, ``dram_checker_in_loop``, ``ref_model_selftest``: the DRAM model flags every
+  rule broken on purpose, also with the controller in the loop, and the reference model judges its
+  own cases.
 
 Cover points
 ~~~~~~~~~~~~
