@@ -591,6 +591,38 @@ freedom and remove none.
 - A write-buffer slot is reused only after its data has gone to the DFI and every read forwarded from
   it has taken its data.
 
+Ordering models
+~~~~~~~~~~~~~~~
+
+The rules above were model-checked in Murphi before the RTL was written, as the document Ordering
+models describes. A message model follows two ports, both pseudo-channels and the read return one
+step at a time, and a pipeline model follows the insert, issue and return of one pseudo-channel
+cycle by cycle. Each fix below is part of this specification, and the model finds the failing case
+again when the fix is taken out:
+
+=============================================  ===========================================  ==============================
+Failing case without the fix                   Fix                                          Test
+=============================================  ===========================================  ==============================
+A read forwarded past an older read of its     No forward while an older unissued read of   ``same_id_read_monotonic``,
+block returns newer data than that read        the block is queued                          ``raw_full_behind_older_read``
+Two reads of one ID and block issue out of     Reads of one port to one block issue oldest  ``same_id_read_monotonic``
+order around a partial write                   first
+A started burst waits on a slot that a         Burst start rule (Responses)                 ``rr_partition_full``
+younger burst of another ID holds (deadlock)
+A read forwarded from a partial write returns  A read whose youngest match is partial       ``raw_partial_order``
+a stale byte                                   waits for that write
+A write-buffer slot is reused while a forward  Slot reuse rule above                        ``fwd_slot_reuse``
+from it is pending
+A read inserted in the cycle its partial       The tag broadcast of a cycle also releases   ``raw_partial_order``
+write issues waits forever (deadlock)          the read inserted in it
+=============================================  ===========================================  ==============================
+
+The models are small. The message model has two ports with two IDs each, two blocks, queues of
+three entries and bursts of at most two beats. The pipeline model has one port, two blocks, two
+entries per queue and one insert lane. A run of either takes at most three reads and two writes,
+never both at once. Watermarks, the page policy, refresh, error responses, the second insert lane
+and the second column pick are left out of both, and are covered by the top-level tests.
+
 Page policy
 -----------
 
@@ -1054,8 +1086,7 @@ Counters
 Every counter is read-only and 32 bits wide and wraps, except the 64-bit cycle counter. A read of
 CNT_CYCLE_LO captures the upper half, which the next read of CNT_CYCLE_HI returns. CTRL.CNT_CLEAR
 sets every counter to zero in the cycle after the write, and events of that cycle are lost. An event
-is counted in the cycle its command is chosen, which is a fixed number of cycles before the command
-appears on the DFI.
+is counted a fixed number of cycles before its command appears on the DFI.
 
 ==================  ======================  ================================================================
 Register            Address                 Counts
@@ -1106,21 +1137,23 @@ Workloads and targets
    to 16. Its L accesses go to B with the block address bits that the map selects for the column
    (MAP_SEL col[4:0]) set to a column drawn anew for each access, so every access of the run is to
    one DRAM page whatever the map. After each run access, with probability 1/4, one random access
-   follows, to a block drawn until its pseudo-channel and bank differ from the run's. Every access is one beat (AxLEN 0), a read with probability 3/4 and a write
-   otherwise, with an ID drawn in 0 to 63. The same seed runs in closed and in adaptive mode. Targets:
-   adaptive mode issues at most 40% of the activates per completed beat of closed mode, and completes
-   at least 1.3 times as many beats in the window (R handshakes plus write beats whose B returned).
+   follows, to a block drawn again while it maps to the run's bank in the run's pseudo-channel.
+   Every access is one beat (AxLEN 0), a read with probability 3/4 and a write otherwise, with an ID
+   drawn in 0 to 63. The same seed runs in closed and in adaptive mode. Targets: adaptive mode
+   issues at most 40% of the activates per completed beat of closed mode, and completes at least
+   1.3 times as many beats in the window (R handshakes plus write beats whose B returned).
 3. **Uniform random reads.** Each port reads single 32-byte beats (AxLEN 0) at blocks drawn uniformly
    in [0, 1 GiB), with IDs drawn in 0 to 63. The same seed runs in closed and in adaptive mode.
    Target: adaptive mode returns at least 97% of the read beats of closed mode in the window.
-4. **Bypass limit and latency.** Ports 0 to 2 read single beats at random columns of one page (bank b,
-   row X) with 16 beats outstanding each. Every 1,000 cycles port 3 reads one beat of bank b at
-   another row, 50 times, and the run repeats with BYPASS_LIMIT 1, 4, 8 and 15. Target: for each
-   port 3 read r, the RD commands to bank b at a row other than r's that issue after AR(r) and before
-   the column of r, and belong to beats whose AR handshake is at least 8 cycles after AR(r), number at
-   most BYPASS_LIMIT. In every test the bound checker of the queues asserts that no request's bypass
-   count exceeds BYPASS_LIMIT, and every test that meets the assumptions of the next section checks
-   every read beat against the latency bound, workloads 1 to 4 included.
+4. **Bypass limit and latency.** Ports 0 to 2 read single beats at random columns of one page (PC0,
+   bank b, row X) with 16 beats outstanding each. Every 1,000 cycles port 3 reads one beat of bank b
+   at another row, 50 times. The workload runs from reset once for each BYPASS_LIMIT of 1, 4, 8 and
+   15 (``bypass_limit_1`` to ``bypass_limit_15``). Target: for each port 3 read r, the RD commands
+   to bank b at a row other than r's that issue after AR(r) and before the column of r, and belong
+   to beats whose AR handshake is at least 8 cycles after AR(r), number at most BYPASS_LIMIT. In
+   every test the bound checker of the queues asserts that no request's bypass count exceeds
+   BYPASS_LIMIT, and every test that meets the assumptions of the next section checks every read
+   beat against the latency bound, workloads 1 to 4 included.
 
 Read path budget
 ~~~~~~~~~~~~~~~~
@@ -1147,33 +1180,34 @@ Return-slot reservation          1       A beat holds its return-buffer slot bef
 Port arbitration                 1       Grant from registered credits into the insert lane
 Queue insert                     1       CAM write with the hit bit from the open-row table, queue
                                          view registered
-Search, payload read, command    2       Column search on registered state, payload read and
-                                         command register of the issue pipeline
+Search and issue registers       2       Column search on registered state, picks registered in
+                                         the issue registers
+Payload read, command            1       Payload read and command register of the issue pipeline
 DFI command register             1       Every command leaves the block from a flop
 Read latency (RL)                6       24 CK in the DRAM
-Read return and R                9       DFI input and capture registers, beat assembly, return
-                                         buffer write, per-ID order pick, buffer read and R register
-Total, AR to R                   24      AR to RD 9, RD to R 15
+Read return and R                6       DFI capture register, beat packing and fill notice,
+                                         return-buffer write and per-ID order pick, buffer read,
+                                         R FIFO and R register
+Total, AR to R                   22      AR to RD 10, RD to R 12
 ===============================  ======  ==========================================================
 
-The pipelined issue loop registers the search result before the issue stage and adds one cycle, so
-a page hit will take 25 cycles. A burst's beats leave the splitter and R one per cycle, so the mean
-beat of an unloaded 256-byte burst takes 3.5 cycles more. That leaves about 37.6 - 28.5 = 9 cycles
-(5 at 28.7 beats outstanding) for every wait in the splitter, the queues, the DRAM and on R, while
-the data bus and each port's R channel are 85% busy.
+A burst's beats leave the splitter and R one per cycle, so the mean beat of an unloaded 256-byte
+burst takes 3.5 cycles more. That leaves about 37.6 - 25.5 = 12 cycles (8 at 28.7 beats
+outstanding) for every wait in the splitter, the queues, the DRAM and on R, while the data bus and
+each port's R channel are 85% busy.
 
-Measured in ``perf_stream`` (seed 1, default map):
+Measured by ``perf_stream`` in ``make test`` (seed 1, default map):
 
 =======================================================  ====================================
 Measure                                                  Value
 =======================================================  ====================================
-Unloaded page-miss read, AR to R (AR to RD)              29 cycles (14)
-Unloaded page-hit read, AR to R (AR to RD)               24 cycles (9)
-Loaded mean over the window                              42.8 cycles, 53,609 beats
-Beats per port before the queue, queued, after RD        8.4, 6.9, 13.4
-DFI data phases busy                                     67.01%
-Column commands per pseudo-channel per cycle             1.340 (PC0 and PC1)
-Activates, and those that reopen the last closed row     10,335 and 6,938 (5.2 columns per ACT)
+Unloaded page-miss read, AR to R (AR to RD)              27 cycles (15)
+Unloaded page-hit read, AR to R (AR to RD)               22 cycles (10)
+Loaded mean over the window                              42.3 cycles, 54,091 beats
+Beats per port before the queue, queued, after RD        9.1, 7.2, 12.3
+DFI data phases busy                                     67.59%
+Column commands per pseudo-channel per cycle             1.352 (PC0 and PC1)
+Activates, and those that reopen the last closed row     10,274 and 7,200 (5.3 columns per ACT)
 =======================================================  ====================================
 
 Idle data phases
@@ -1198,20 +1232,20 @@ AR handshake on. The causes are tested in this order:
 =========================  ==========  ==========
 Cause (share of phases)    PC0         PC1
 =========================  ==========  ==========
-No read queued             0.03%       0.02%
+No read queued             0.02%       0.15%
 Write or turnaround        0.00%       0.00%
-Refresh                    0.09%       0.01%
-Bank not open              1.24%       1.31%
-Bank in tRCD               13.17%      14.54%
-tCCD_L, one bank group     17.84%      15.63%
-Two reads from one port    0.59%       0.47%
-Ready, not issued          0.04%       0.99%
+Refresh                    0.04%       0.04%
+Bank not open              1.79%       1.45%
+Bank in tRCD               13.13%      14.21%
+tCCD_L, one bank group     16.84%      15.17%
+Two reads from one port    0.56%       0.39%
+Ready, not issued          0.01%       0.99%
 =========================  ==========  ==========
 
-Target 1 is missed at 67.01%. Fewer than two reads per open page wait in the queue, because 21.8 of
-a port's 28.7 outstanding beats sit before the queue or between RD and R. A page therefore closes
+Target 1 is missed at 67.59%. Fewer than two reads per open page wait in the queue, because 21.4 of
+a port's 28.6 outstanding beats sit before the queue or between RD and R. A page therefore closes
 with its last queued hit while the next beats of its stream are still in the port or the insert
-pipeline, and two thirds of all activates reopen the row that was just closed. The two largest
+pipeline, and 70% of all activates reopen the row that was just closed. The two largest
 causes (tCCD_L and tRCD) both come from this shortage of queued reads, not from the map. Maps tried
 through the MAP_SEL registers gave 57% to 67%.
 
