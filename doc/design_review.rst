@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it, recomputed its budgets and reported faults with a failing case. A second pass
 (C1 to C5) checked ordering, batching and power corners against the fixed plan. S1 came from the
-first measurement of target 1 and changed the default address map. Every finding below is fixed in
-the plan and in the interface specification, and each names the test or run that covers it.
+first measurement of target 1 and changed the default address map. A1 came from a top-level test
+of the release, which found the arbiters and the specification apart. Every finding below is fixed
+in the plan and in the interface specification, and each names the test or run that covers it.
 
 Findings
 --------
@@ -143,6 +144,13 @@ Findings
      - Grants stop at once, the queues drain, pages close and SRE follows. Grants resume after SRX
        and tXS.
      - ``sr_under_traffic``
+   * - A1
+     - Three normal-class ports and one urgent port share a full read queue. Under strict classes
+       the normal ports wait for as long as the urgent port keeps an access waiting.
+     - Starvation
+     - A port that loses 8 granting cycles is promoted above urgency and QoS until it is granted.
+       The arbiters did this already, and the specification said "strict by class".
+     - ``arb_class_order``
 
 Review of the pipelined issue loop
 ----------------------------------

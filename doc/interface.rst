@@ -498,11 +498,21 @@ Quality of service and urgency
 
 Each pseudo-channel has a read arbiter and a write arbiter, each granting up to two port accesses per
 cycle into its queue. A port's access is urgent while ``port_urgent[p]`` is high (sampled when the
-beat is split) and high class when AxQOS is at least PORT_QOS.QOS_HIGH. Arbitration is strict by
-class: urgent first, then high class, then the rest. Within a class ports share grants by weighted
-round robin with PORT_WEIGHT. Arbitration decides only the order in which beats of different ports
-enter a queue, and the exact grant sequence is not part of the interface. Urgency and QoS have no
-effect on the schedule of DRAM commands.
+beat is split) and high class when AxQOS is at least PORT_QOS.QOS_HIGH. Arbitration is by class:
+urgent first, then high class, then the rest. Within a class ports share grants by weighted round
+robin with PORT_WEIGHT. Arbitration decides only the order in which beats of different ports enter a
+queue, and the exact grant sequence is not part of the interface. Urgency and QoS have no effect on
+the schedule of DRAM commands.
+
+Strict classes alone would let a port starve while a higher class keeps a full queue busy, so a
+waiting port is promoted by age:
+
+- In every cycle in which an arbiter grants at least one access, each port with an access waiting
+  at that arbiter that is not granted counts one lost cycle. The count returns to zero when the port
+  is granted or has no access waiting.
+- A port with 8 lost cycles is promoted above urgent and high-class ports until it is granted.
+  Promoted ports are granted among themselves in round-robin order.
+- A port with an access waiting is therefore granted within 11 cycles in which its arbiter grants.
 
 Ordering and visibility
 -----------------------
