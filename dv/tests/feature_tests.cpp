@@ -1,0 +1,1174 @@
+#include <algorithm>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+
+#include "traffic.h"
+
+namespace sbm {
+namespace {
+
+// LOCATION FROM THE MAP REGISTERS
+// Written again here from the Address map section, so the test does not lean on the reference
+// model alone for where a block lands.
+struct MapSetting {
+  uint8_t select[AddressMap::kFields];
+  uint16_t hash[4];
+  bool hash_enable;
+};
+
+uint32_t map_location(const MapSetting& map, uint32_t byte_address) {
+  uint32_t block = (byte_address >> 5) & ((1u << 25) - 1);
+  uint32_t field[AddressMap::kFields];
+  for (int index = 0; index < AddressMap::kFields; index++) field[index] = (block >> map.select[index]) & 1u;
+  uint32_t row = 0;
+  for (int bit = 0; bit < 15; bit++) row |= field[10 + bit] << bit;
+  uint32_t col = 0;
+  for (int bit = 0; bit < 5; bit++) col |= field[5 + bit] << bit;
+
+  // Bank bit i is ba[0], ba[1], bg[0], bg[1]
+  uint32_t bank_bit[4] = {field[3], field[4], field[1], field[2]};
+  uint32_t bank = 0;
+  for (int i = 0; i < 4; i++) {
+    uint32_t fold = map.hash_enable ? uint32_t(__builtin_popcount(row & map.hash[i]) & 1) : 0u;
+    bank |= (bank_bit[i] ^ fold) << i;
+  }
+  return field[0] << 24 | bank << 20 | row << 5 | col;
+}
+
+MapSetting default_setting() {
+  AddressMap defaults = AddressMap::defaults();
+  MapSetting map;
+  std::copy(defaults.select, defaults.select + AddressMap::kFields, map.select);
+  std::copy(defaults.hash, defaults.hash + 4, map.hash);
+  map.hash_enable = defaults.hash_enable;
+  return map;
+}
+
+void program_map(Harness& h, const MapSetting& map) {
+  for (int word = 0; word < 7; word++) {
+    uint32_t value = 0;
+    for (int slot = 0; slot < 4 && 4 * word + slot < AddressMap::kFields; slot++) {
+      value |= uint32_t(map.select[4 * word + slot]) << (8 * slot);
+    }
+    h.apb_write_ok(reg::kMapSel + 4 * uint32_t(word), value);
+  }
+  for (int i = 0; i < 4; i++) h.apb_write_ok(reg::kMapHash + 4 * uint32_t(i), map.hash[i]);
+  h.apb_write_ok(reg::kMapCtrl, map.hash_enable ? 1 : 0);
+}
+
+// ADDRESS MAP AND BANK HASH
+// Each round programs a map before initialization: a random permutation with random hash masks,
+// the same with HASH_EN clear, the default selects without the hash, and a permutation in which one
+// column select repeats another so that pairs of blocks alias. Full writes to random blocks must be
+// found in the DRAM store exactly where the map puts them, with nothing stored anywhere else, and a
+// mix on those blocks is checked by the reference model.
+class MapSelectHash : public CheckedTest {
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    for (int round = 0; round < 4; round++) {
+      if (round > 0) h.reset();
+      traffic_.clear_sources();
+
+      MapSetting map = default_setting();
+      if (round != 2) {
+        uint8_t order[AddressMap::kFields];
+        for (int i = 0; i < AddressMap::kFields; i++) order[i] = uint8_t(i);
+        for (int i = AddressMap::kFields - 1; i > 0; i--) std::swap(order[i], order[draw.below(uint64_t(i) + 1)]);
+        std::copy(order, order + AddressMap::kFields, map.select);
+        for (int i = 0; i < 4; i++) map.hash[i] = uint16_t(1 + draw.below(0x7fff));
+      }
+      map.hash_enable = round == 0 || round == 3;
+      int unused_bit = -1;
+      if (round == 3) {
+        int field = 5 + int(draw.below(5));
+        int other = 5 + (field - 5 + 1 + int(draw.below(4))) % 5;
+        unused_bit = map.select[field];
+        map.select[field] = map.select[other];
+      }
+      program_map(h, map);
+      init(h);
+      h.note("round %d: HASH_EN %d, hash 0x%04x 0x%04x 0x%04x 0x%04x%s", round, map.hash_enable, map.hash[0],
+             map.hash[1], map.hash[2], map.hash[3], unused_bit >= 0 ? ", one column select repeated" : "");
+
+      // Blocks with locations of their own
+      std::vector<uint32_t> blocks;
+      std::set<uint32_t> locations;
+      while (blocks.size() < 64) {
+        uint32_t addr = block_address(draw.below(uint64_t(1) << 25));
+        if (unused_bit >= 0) addr &= ~(1u << (unused_bit + 5));
+        if (locations.insert(map_location(map, addr)).second) blocks.push_back(addr);
+      }
+      std::map<uint32_t, Block> expected;
+      write_all(h, draw, blocks, expected, map);
+
+      // Partners that differ only in the bit the map leaves out, written after the first set
+      std::vector<uint32_t> partners;
+      if (unused_bit >= 0) {
+        for (size_t i = 0; i < 16; i++) partners.push_back(blocks[i] | 1u << (unused_bit + 5));
+        write_all(h, draw, partners, expected, map);
+      }
+      cycles(h, 1500);
+
+      for (const auto& entry : expected) {
+        uint32_t location = entry.first;
+        Block stored = h.dram().peek(location_pc(location), location_bank(location), location_row(location),
+                                     location_col(location));
+        expect(h, stored == entry.second, "round %d: pc %d bank %d row %d col %d holds other data than its last write",
+               round, location_pc(location), location_bank(location), location_row(location), location_col(location));
+      }
+      for (uint32_t addr : blocks) {
+        expect(h, ref_.map().location(addr) == map_location(map, addr),
+               "round %d: the reference model puts 0x%08x elsewhere than the programmed map", round, addr);
+      }
+      expect(h, h.dram().blocks_stored() == expected.size(), "round %d: the DRAM holds %zu blocks, %zu were written",
+             round, h.dram().blocks_stored(), expected.size());
+
+      // Reads of every block and its partner, then a mix on them
+      for (size_t i = 0; i < blocks.size(); i++) h.axi(int(i % kNumPorts)).read_incr(uint8_t(i), blocks[i], 1);
+      for (size_t i = 0; i < partners.size(); i++) h.axi(int(i % kNumPorts)).read_incr(uint8_t(i), partners[i], 1);
+      settle(h, 20000, "reads of the written blocks");
+      MixShape shape;
+      shape.pool = blocks;
+      shape.pool.insert(shape.pool.end(), partners.begin(), partners.end());
+      shape.count = 150;
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 8 + uint64_t(round), p, shape));
+      settle(h, 50000, "mix on the written blocks");
+    }
+  }
+
+  void write_all(Harness& h, Draw& draw, const std::vector<uint32_t>& blocks, std::map<uint32_t, Block>& expected,
+                 const MapSetting& map) {
+    for (size_t i = 0; i < blocks.size(); i++) {
+      Block data = draw.block();
+      h.axi(int(i % kNumPorts)).write_block(uint8_t(i), blocks[i], data);
+      expected[map_location(map, blocks[i])] = data;
+    }
+    settle(h, 20000, "writes");
+  }
+
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("map_select_hash", MapSelectHash);
+
+// ARBITRATION CLASSES AND WEIGHTS
+// Every access of a round goes to one bank of one pseudo-channel, each at a row of its own, in
+// closed mode. The bank serves one request per tRC, so the queue fills and then takes one new beat
+// per freed entry. An ACT always goes to the oldest request of the bank, so the order of the ACT
+// rows is the order in which the arbiter granted the beats. Rounds of reads test the read arbiter
+// and rounds of writes, which only the idle trigger drains, the write arbiter.
+//
+// Ports of the lower classes start first and keep a backlog. A port of a higher class joins once
+// the queue is full, and from then on every freed entry must go to it until its beats are
+// granted. In the last round all ports are of one class and the grants of the full queue must
+// follow PORT_WEIGHT.
+class ArbiterClassOrder : public CheckedTest {
+  static constexpr int kFullQueue = 64;
+  static constexpr int kSlack = 2;
+
+  struct Beat {
+    int port;
+    int rank;          // 0 normal, 1 high class, 2 urgent
+    uint64_t ar = 0;
+  };
+
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    init(h);
+    h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeClosed, 8));
+    h.apb_write_ok(reg::kPower, reg::power(false, 256));
+
+    for (int round = 0; round < 6; round++) {
+      write_ = round >= 4;
+      pc_ = int(draw.below(kNumPc));
+      bank_ = int(draw.below(kNumBanks));
+      beats_.clear();
+      order_.clear();
+      acts_.clear();
+      int ports[kNumPorts] = {0, 1, 2, 3};
+      for (int i = kNumPorts - 1; i > 0; i--) std::swap(ports[i], ports[draw.below(uint64_t(i) + 1)]);
+      uint32_t threshold = uint32_t(1 + draw.below(15));
+      h.apb_write_ok(reg::kPortQos, threshold);
+      uint32_t high_qos = threshold + uint32_t(draw.below(16 - threshold));
+      uint32_t low_qos = uint32_t(draw.below(threshold));
+
+      if (round != 3) {
+        h.apb_write_ok(reg::kPortWeight, 0x1111);
+        // Round 0: one urgent port joins three normal ones. Round 1: a high class port instead.
+        // Round 2: a high class port joins, then an urgent one. Rounds 4 and 5 repeat rounds 0 and
+        // 1 with writes.
+        int late = ports[3];
+        int second = ports[2];
+        int normals = round == 2 ? 2 : 3;
+        for (int i = 0; i < normals; i++) send(h, draw, ports[i], round == 2 ? 64 : 48, low_qos, 0);
+        bool urgent = round == 0 || round == 4;
+        if (urgent) h.set_port_urgent(1u << late);
+        cycles(h, 120);
+        if (round == 2) {
+          send(h, draw, late, 24, high_qos, 1);
+          cycles(h, 100);
+          h.set_port_urgent(1u << second);
+          send(h, draw, second, 24, low_qos, 2);
+        } else {
+          send(h, draw, late, 24, urgent ? low_qos : high_qos, urgent ? 2 : 1);
+        }
+        settle(h, 20000, "round");
+        drained(h);
+        h.set_port_urgent(0);
+        if (round == 2) {
+          check_block(h, round, second);
+          check_block(h, round, late);
+        } else {
+          check_block(h, round, late);
+        }
+      } else {
+        unsigned weight[kNumPorts];
+        uint32_t value = 0;
+        for (int i = 0; i < kNumPorts; i++) {
+          weight[ports[i]] = unsigned(i + 1);
+          value |= uint32_t(i + 1) << (4 * ports[i]);
+        }
+        h.apb_write_ok(reg::kPortWeight, value);
+        for (int p = 0; p < kNumPorts; p++) send(h, draw, p, 64, low_qos, 0);
+        settle(h, 30000, "round");
+        drained(h);
+        check_weights(h, weight);
+        h.apb_write_ok(reg::kPortWeight, 0x1111);
+      }
+      expect(h, order_.size() == beats_.size(), "round %d: %zu ACT matched to %zu accesses", round, order_.size(),
+             beats_.size());
+      cycles(h, 50);
+    }
+  }
+
+  // A write has its B once it is queued, so the ports drain before the bank has served every beat
+  void drained(Harness& h) {
+    for (int i = 0; i < 20000 && order_.size() < beats_.size(); i++) cycles(h, 1);
+  }
+
+  void send(Harness& h, Draw& draw, int port, int count, uint32_t qos, int rank) {
+    for (int i = 0; i < count; i++) {
+      int row = 0;
+      do {
+        row = int(draw.below(kNumRows));
+      } while (beats_.count(row));
+      beats_[row] = Beat{port, rank};
+      AxiAddress address;
+      address.id = uint8_t(draw.below(kIdCount));
+      address.addr = page_address(pc_, bank_, row, int(draw.below(kNumCols)));
+      address.qos = uint8_t(qos);
+      if (write_) {
+        AxiWriteBurst burst;
+        burst.address = address;
+        burst.data.push_back(draw.block());
+        burst.strobe.push_back(0xffffffffu);
+        h.axi(port).write(burst);
+      } else {
+        AxiReadBurst burst;
+        burst.address = address;
+        h.axi(port).read(burst);
+      }
+    }
+  }
+
+  // Positions of the port's beats in grant order, and the lower class beats among them
+  void check_block(Harness& h, int round, int port) {
+    int rank = -1;
+    std::vector<size_t> positions;
+    for (size_t i = 0; i < order_.size(); i++) {
+      const Beat& beat = beats_[order_[i]];
+      if (beat.port == port) {
+        positions.push_back(i);
+        rank = beat.rank;
+      }
+    }
+    if (positions.empty()) {
+      h.error("round %d: no ACT for port %d", round, port);
+      return;
+    }
+    size_t first = positions.front(), last = positions.back();
+    size_t lower_inside = 0, lower_after = 0;
+    for (size_t i = first; i < order_.size(); i++) {
+      const Beat& beat = beats_[order_[i]];
+      if (beat.rank >= rank) continue;
+      if (i < last) lower_inside++;
+      if (i > last) lower_after++;
+    }
+
+    // The queue held at most 64 older beats when the first beat reached the arbiter, counted from
+    // its AR or W handshake
+    uint64_t arrival = beats_[order_[first]].ar + 16;
+    size_t served = size_t(std::count_if(acts_.begin(), acts_.end(), [arrival](uint64_t c) { return c < arrival; }));
+    std::string classes;
+    for (size_t i = first; i <= last; i++) classes += char('0' + beats_[order_[i]].rank);
+    h.note("round %d: classes in grant order from position %zu: %s", round, first, classes.c_str());
+    h.note("round %d: port %d (class %d) granted at positions %zu to %zu, %zu lower class beats among them, %zu "
+           "after, %zu served before it arrived", round, port, rank, first, last, lower_inside, lower_after, served);
+    expect(h, lower_inside <= size_t(kSlack),
+           "round %d: %zu beats of a lower class were granted between the first and last beat of port %d (class %d)",
+           round, lower_inside, port, rank);
+    expect(h, first <= served + kFullQueue + kSlack,
+           "round %d: the first beat of port %d (class %d) was granted at position %zu, %zu beats were served before "
+           "it reached the arbiter", round, port, rank, first, served);
+    expect(h, lower_after >= 16, "round %d: only %zu lower class beats were left after port %d, so its class was not "
+           "tested against a backlog", round, lower_after, port);
+  }
+
+  // Grants of the full queue while every port still has beats waiting
+  void check_weights(Harness& h, const unsigned weight[kNumPorts]) {
+    const size_t window = 60;
+    size_t begin = kFullQueue + 8;
+    unsigned total_weight = 0;
+    for (int p = 0; p < kNumPorts; p++) total_weight += weight[p];
+    size_t count[kNumPorts] = {};
+    size_t later[kNumPorts] = {};
+    for (size_t i = begin; i < order_.size(); i++) {
+      int port = beats_[order_[i]].port;
+      (i < begin + window ? count : later)[port]++;
+    }
+    for (int p = 0; p < kNumPorts; p++) {
+      double expected = double(window) * weight[p] / total_weight;
+      h.note("weights: port %d weight %u, %zu of %zu grants (expected %.1f), %zu after the window", p, weight[p],
+             count[p], window, expected, later[p]);
+      expect(h, std::abs(double(count[p]) - expected) <= weight[p] + 2.0,
+             "port %d with weight %u took %zu of %zu grants of a full queue, expected %.1f", p, weight[p], count[p],
+             window, expected);
+      expect(h, later[p] > 0, "port %d ran out of beats inside the weight window", p);
+    }
+  }
+
+  void on_ar(uint64_t cycle, int, const AxiReadBurst& burst) override { arrived(cycle, burst.address); }
+  void on_w(uint64_t cycle, int, const AxiWriteBurst& burst, int) override { arrived(cycle, burst.address); }
+
+  void arrived(uint64_t cycle, const AxiAddress& address) {
+    uint32_t location = map_.location(address.addr);
+    if (location_pc(location) != pc_ || location_bank(location) != bank_) return;
+    auto found = beats_.find(location_row(location));
+    if (found != beats_.end()) found->second.ar = cycle;
+  }
+
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (command.pc != pc_ || command.bank != bank_) return;
+    if (command.op == DramOp::kAct && beats_.count(command.row)) {
+      order_.push_back(command.row);
+      acts_.push_back(command.cycle);
+    }
+  }
+
+  AddressMap map_ = AddressMap::defaults();
+  bool write_ = false;
+  int pc_ = 0;
+  int bank_ = 0;
+  std::map<int, Beat> beats_;      // by row
+  std::vector<int> order_;         // rows in ACT order
+  std::vector<uint64_t> acts_;
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("arb_class_order", ArbiterClassOrder);
+
+// HITS AND A CONFLICT
+// Ports 0 to 2 keep 16 reads each on random columns of one page of PC0, and every period port 3
+// reads the same bank at another row. Ports 0 to 2 queue nothing for 12 cycles after port 3 queues
+// its read, so the hits that follow have their AR at least 8 cycles after it and are younger in
+// the queue, while the hits queued before keep the page open over the pause.
+class HitsAndConflict {
+ public:
+  void start(Harness& h, uint64_t seed, int bank, int row, uint64_t period, int victims) {
+    draw_ = std::make_unique<Draw>(seed);
+    bank_ = bank;
+    row_ = row;
+    period_ = period;
+    left_ = victims;
+    next_ = h.cycle() + period / 2;
+    pause_until_ = 0;
+    active_ = true;
+  }
+  void stop() { active_ = false; }
+  bool victims_left() const { return left_ > 0; }
+
+  void tick(Harness& h) {
+    if (!active_) return;
+    if (left_ > 0 && h.cycle() >= next_) {
+      int other = int(draw_->below(kNumRows));
+      if (other == row_) other = (other + 1) % kNumRows;
+      h.axi(3).read_incr(uint8_t(draw_->below(kIdCount)), page_address(0, bank_, other, int(draw_->below(kNumCols))), 1);
+      pause_until_ = h.cycle() + 12;
+      next_ += period_;
+      left_--;
+    }
+    if (h.cycle() < pause_until_) return;
+    for (int p = 0; p < 3; p++) {
+      while (h.axi(p).reads_outstanding() + h.axi(p).reads_waiting() < 16) {
+        h.axi(p).read_incr(uint8_t(draw_->below(kIdCount)), page_address(0, bank_, row_, int(draw_->below(kNumCols))), 1);
+      }
+    }
+  }
+
+ private:
+  std::unique_ptr<Draw> draw_;
+  int bank_ = 0;
+  int row_ = 0;
+  uint64_t period_ = 0;
+  int left_ = 0;
+  uint64_t next_ = 0;
+  uint64_t pause_until_ = 0;
+  bool active_ = false;
+};
+
+// BYPASS AND DISABLE COUNTERS
+// Hits and a conflict every 600 cycles as above. The counters are cleared on an idle channel and read once
+// it is idle again. A RD of a beat whose AR came at least 8 cycles after a waiting port 3 read
+// bypasses it, so the cycles of such RDs bound CNT_BYPASS from below, and the cycles with a column
+// to the bank while a port 3 read waits bound it from above. Port 3 reads are the only requests
+// another hit can pass, so CNT_DISABLE lies between the number of them seen bypassed
+// BYPASS_LIMIT times and the number of them. ACT, hit and bus counts must match the DFI exactly.
+class CounterBypassDisable : public CheckedTest {
+  struct Victim {
+    uint64_t ar;
+    uint32_t location;
+    unsigned count = 0;
+    bool served = false;
+  };
+
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    init(h);
+    const unsigned limits[2] = {2, 6};
+    for (int round = 0; round < 2; round++) {
+      unsigned limit = limits[round];
+      h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeAdaptive, limit));
+      bank_ = int(draw.below(kNumBanks));
+      int row = int(draw.below(kNumRows));
+      h.apb_write_ok(reg::kCtrl, reg::kCtrlCntClear);
+      clear();
+      counting_ = true;
+
+      driver_.start(h, h.seed() * 16 + uint64_t(round), bank_, row, 600, 24);
+      while (driver_.victims_left()) cycles(h, 1);
+      cycles(h, 600);
+      driver_.stop();
+      settle(h, 20000, "traffic");
+      cycles(h, 300);
+      counting_ = false;
+      compare(h, round, limit);
+    }
+  }
+
+  void stepped(Harness& h) override { driver_.tick(h); }
+
+  void clear() {
+    outstanding_.clear();
+    victims_.clear();
+    sure_.clear();
+    possible_.clear();
+    for (int pc = 0; pc < kNumPc; pc++) {
+      busy_[pc] = 0;
+      for (int bank = 0; bank < kNumBanks; bank++) {
+        act_[pc][bank] = hit_[pc][bank] = 0;
+      }
+    }
+  }
+
+  void compare(Harness& h, int round, unsigned limit) {
+    for (int pc = 0; pc < kNumPc; pc++) {
+      for (int bank = 0; bank < kNumBanks; bank++) {
+        uint32_t offset = 64 * uint32_t(pc) + 4 * uint32_t(bank);
+        uint32_t act = h.apb_read(reg::kCntAct + offset);
+        uint32_t hit = h.apb_read(reg::kCntHit + offset);
+        expect(h, act == act_[pc][bank], "round %d: CNT_ACT[%d][%d] reads %u, %llu ACT on the DFI", round, pc, bank,
+               act, (unsigned long long)act_[pc][bank]);
+        expect(h, hit == hit_[pc][bank], "round %d: CNT_HIT[%d][%d] reads %u, %llu hits on the DFI", round, pc, bank,
+               hit, (unsigned long long)hit_[pc][bank]);
+      }
+      uint32_t busy = h.apb_read(reg::kCntBusy + 16 * uint32_t(pc));
+      expect(h, busy == busy_[pc], "round %d: CNT_BUSY[%d] reads %u, %llu data phases on the DFI", round, pc, busy,
+             (unsigned long long)busy_[pc]);
+    }
+
+    uint32_t bypass = h.apb_read(reg::kCntBypass);
+    uint32_t disable = h.apb_read(reg::kCntDisable);
+    size_t limited = size_t(std::count_if(victims_.begin(), victims_.end(),
+                                          [limit](const Victim& v) { return v.count >= limit; }));
+    unsigned worst = 0;
+    for (const auto& v : victims_) worst = std::max(worst, v.count);
+    h.note("round %d, limit %u: CNT_BYPASS %u (DFI %zu to %zu), CNT_DISABLE %u (DFI %zu to %zu), most bypasses seen %u",
+           round, limit, bypass, sure_.size(), possible_.size(), disable, limited, victims_.size(), worst);
+    expect(h, bypass >= sure_.size() && bypass <= possible_.size(),
+           "round %d: CNT_BYPASS[0] reads %u, the DFI shows %zu cycles with a bypass and %zu cycles that could have one",
+           round, bypass, sure_.size(), possible_.size());
+    expect(h, disable >= limited && disable <= victims_.size(),
+           "round %d: CNT_DISABLE[0] reads %u, %zu reads were seen bypassed %u times and %zu could be bypassed", round,
+           disable, limited, limit, victims_.size());
+    expect(h, sure_.size() >= 10 && limited >= 1, "round %d: only %zu bypass cycles and %zu limited reads, the "
+           "counters were not exercised", round, sure_.size(), limited);
+    uint32_t bypass_other = h.apb_read(reg::kCntBypass + 16);
+    uint32_t disable_other = h.apb_read(reg::kCntDisable + 16);
+    expect(h, bypass_other == 0 && disable_other == 0,
+           "round %d: CNT_BYPASS[1] %u and CNT_DISABLE[1] %u with no traffic in PC1", round, bypass_other, disable_other);
+    for (const auto& v : victims_) {
+      expect(h, v.served, "round %d: a port 3 read with AR at cycle %llu got no RD", round, (unsigned long long)v.ar);
+    }
+  }
+
+  void on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) override {
+    if (!counting_) return;
+    uint32_t location = map_.location(burst.address.addr);
+    outstanding_[location].push_back(cycle);
+    if (port == 3) victims_.push_back(Victim{cycle, location});
+  }
+
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (command.pc < 0) return;
+    int pc = command.pc, bank = command.bank;
+    if (command.op == DramOp::kAct) {
+      open_row_[pc][bank] = command.row;
+      first_[pc][bank] = true;
+      if (counting_) act_[pc][bank]++;
+      return;
+    }
+    if (command.op != DramOp::kRd && command.op != DramOp::kWr) return;
+    bool first = first_[pc][bank];
+    first_[pc][bank] = false;
+    if (!counting_) return;
+    busy_[pc] += 2;
+    if (!first) hit_[pc][bank]++;
+    if (pc != 0 || bank != bank_ || command.op != DramOp::kRd) return;
+
+    int row = open_row_[pc][bank];
+    for (const auto& v : victims_) {
+      if (!v.served) possible_.insert(command.cycle);
+    }
+    uint32_t location = uint32_t(pc) << 24 | uint32_t(bank) << 20 | uint32_t(row) << 5 | uint32_t(command.col);
+    auto found = outstanding_.find(location);
+    if (found == outstanding_.end() || found->second.empty()) return;
+    uint64_t ar = found->second.front();
+    found->second.pop_front();
+    for (auto& v : victims_) {
+      if (v.served) continue;
+      if (location_row(v.location) != row && ar >= v.ar + 8) {
+        v.count++;
+        sure_.insert(command.cycle);
+      }
+    }
+    for (auto& v : victims_) {
+      if (!v.served && v.location == location && v.ar == ar) v.served = true;
+    }
+  }
+
+  HitsAndConflict driver_;
+  AddressMap map_ = AddressMap::defaults();
+  bool counting_ = false;
+  int bank_ = 0;
+  std::map<uint32_t, std::deque<uint64_t>> outstanding_;
+  std::vector<Victim> victims_;
+  std::set<uint64_t> sure_;
+  std::set<uint64_t> possible_;
+  int open_row_[kNumPc][kNumBanks] = {};
+  bool first_[kNumPc][kNumBanks] = {};
+  uint64_t act_[kNumPc][kNumBanks] = {};
+  uint64_t hit_[kNumPc][kNumBanks] = {};
+  uint64_t busy_[kNumPc] = {};
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("counters_bypass", CounterBypassDisable);
+
+// ACTIVITY AND POWER COMMANDS SEEN AT THE PORTS AND THE DFI
+class ActivityLog : public Listener {
+ public:
+  void on_reset(uint64_t) override { *this = ActivityLog(); }
+  void on_aw(uint64_t cycle, int, const AxiWriteBurst&) override { touch(cycle); }
+  void on_w(uint64_t cycle, int, const AxiWriteBurst&, int) override { touch(cycle); }
+  void on_b(uint64_t cycle, int, uint8_t, uint8_t, const AxiWriteBurst*) override { touch(cycle); }
+  void on_ar(uint64_t cycle, int, const AxiReadBurst&) override { touch(cycle); }
+  void on_r(uint64_t cycle, int, uint8_t, const Block&, uint8_t, bool, const AxiReadBurst*, int) override {
+    touch(cycle);
+  }
+  void on_dram_cmd(const DramCommand& command) override {
+    if (command.op == DramOp::kRd || command.op == DramOp::kWr) touch(command.cycle);
+    if (command.op == DramOp::kPde) pde.push_back(command.cycle);
+    if (command.op == DramOp::kPdx) pdx.push_back(command.cycle);
+    if (command.op == DramOp::kRefAb) last_refab = command.cycle;
+  }
+  void touch(uint64_t cycle) { last_activity = std::max(last_activity, cycle); }
+
+  uint64_t last_activity = 0;
+  uint64_t last_refab = 0;
+  std::vector<uint64_t> pde;
+  std::vector<uint64_t> pdx;
+};
+
+// IDLE COUNT BEFORE POWER-DOWN
+// After a burst of traffic the first PDE must come PD_IDLE cycles after the last port handshake or
+// column, plus at most the close of the open pages and one refresh in progress. With PD_ENABLE
+// clear a long idle stretch must not power down, and setting PD_ENABLE afterwards must start the
+// entry at once, because the idle cycles were counted meanwhile.
+class PdIdleEntry : public CheckedTest {
+  static constexpr uint64_t kEntrySlack = 130;   // tRFCpb, tRP and the command pipeline
+
+  void start(Harness& h) override {
+    h.add_listener(&log_);
+    CheckedTest::start(h);
+  }
+
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    init(h);
+    std::vector<uint32_t> pool;
+    for (int i = 0; i < 48; i++) pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
+    MixShape shape;
+    shape.pool = pool;
+    shape.count = 30;
+    const uint32_t idles[4] = {24, uint32_t(40 + draw.below(200)), 600, uint32_t(1 + draw.below(8))};
+    for (int round = 0; round < 4; round++) {
+      uint32_t idle = idles[round];
+      h.apb_write_ok(reg::kPower, reg::power(true, idle));
+      burst(h, shape, round);
+      auto entered = [this] { return !log_.pde.empty() && log_.pde.back() > log_.last_activity; };
+      for (uint64_t i = 0; i < idle + kEntrySlack + 200 && !entered(); i++) cycles(h, 1);
+      uint64_t last = log_.last_activity;
+      if (!entered()) {
+        h.error("PD_IDLE %u: no PDE within %llu cycles of the last activity", idle,
+                (unsigned long long)(h.cycle() - last));
+        continue;
+      }
+      uint64_t pde = *std::upper_bound(log_.pde.begin(), log_.pde.end(), last);
+      size_t exits = log_.pdx.size();
+      uint32_t status = h.apb_read(reg::kStatus);
+      h.note("PD_IDLE %u: PDE %llu cycles after the last activity", idle, (unsigned long long)(pde - last));
+      expect(h, pde + 3 >= last + idle, "PD_IDLE %u: PDE %llu cycles after the last activity", idle,
+             (unsigned long long)(pde - last));
+      expect(h, pde <= last + idle + kEntrySlack, "PD_IDLE %u: PDE %llu cycles after the last activity", idle,
+             (unsigned long long)(pde - last));
+      expect(h, log_.pdx.size() > exits || (status & reg::kStatusPdActive),
+             "PD_IDLE %u: STATUS 0x%x after PDE, PD_ACTIVE clear", idle, status);
+    }
+
+    // Disabled, then enabled on a channel that has been idle long enough
+    h.apb_write_ok(reg::kPower, reg::power(false, 64));
+    burst(h, shape, 9);
+    size_t entries = log_.pde.size();
+    cycles(h, 3000);
+    expect(h, log_.pde.size() == entries, "%zu PDE in 3,000 idle cycles with PD_ENABLE clear",
+           log_.pde.size() - entries);
+    uint32_t status = h.apb_read(reg::kStatus);
+    expect(h, !(status & reg::kStatusPdActive), "STATUS 0x%x with PD_ENABLE clear", status);
+    h.apb_write_ok(reg::kPower, reg::power(true, 64));
+    uint64_t enabled = h.cycle() - 1;
+    for (uint64_t i = 0; i < kEntrySlack + 100 && log_.pde.size() == entries; i++) cycles(h, 1);
+    expect(h, log_.pde.size() > entries && log_.pde[entries] <= enabled + kEntrySlack,
+           "PD_ENABLE set after 3,000 idle cycles: %s", log_.pde.size() > entries ? "PDE late" : "no PDE");
+    if (log_.pde.size() > entries) {
+      h.note("PDE %llu cycles after PD_ENABLE was set on an idle channel", (unsigned long long)(log_.pde[entries] - enabled));
+    }
+
+    // An access in power-down wakes the channel
+    h.axi(int(draw.below(kNumPorts))).read_incr(1, pool[0], 1);
+    settle(h, 2000, "read in power-down");
+    expect(h, log_.pdx.size() > 0, "no PDX after an access in power-down");
+  }
+
+  void burst(Harness& h, const MixShape& shape, int salt) {
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 16 + uint64_t(salt), p, shape));
+    settle(h, 20000, "burst");
+  }
+
+  ActivityLog log_;
+  uint64_t budget() const override { return 200000; }
+};
+SBM_REGISTER_TEST("pd_idle_entry", PdIdleEntry);
+
+// RESET IN POWER STATES AND DURING INITIALIZATION
+// Reset lands in power-down, during power-down entry and exit, during the init handshake with the
+// PHY and during the init table. In the first cycle after each reset the test reads STATUS and
+// raises a read and a write on every port. No AXI transfer may be accepted before the new init
+// table has run with its last wait, and blocks written before the reset read zero.
+class ResetPowerInit : public CheckedTest {
+  void start(Harness& h) override {
+    h.add_listener(&log_);
+    CheckedTest::start(h);
+  }
+
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    std::vector<uint32_t> pool;
+    for (int i = 0; i < 32; i++) pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
+    MixShape shape;
+    shape.pool = pool;
+    shape.count = 40;
+    init(h);
+
+    const char* cases[5] = {"in power-down", "during power-down entry", "during power-down exit",
+                            "during the PHY init handshake", "during the init table"};
+    for (int round = 0; round < 10; round++) {
+      int which = round % 5;
+      if (which <= 2) {
+        h.apb_write_ok(reg::kPower, reg::power(true, 16));
+        for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 32 + uint64_t(round), p, shape));
+        settle(h, 20000, "traffic");
+        if (which == 1) {
+          cycles(h, 14 + draw.below(8));
+        } else {
+          bool asleep = h.wait_until([&h] { return h.dram().in_power_down(); }, 2000);
+          expect(h, asleep, "round %d: no power-down within 2,000 cycles with PD_IDLE 16", round);
+          cycles(h, draw.below(40));
+          if (which == 2) {
+            h.axi(int(draw.below(kNumPorts))).read_incr(2, pool[draw.below(pool.size())], 1);
+            cycles(h, 1 + draw.below(6));
+          }
+        }
+      } else {
+        h.start_init();
+        if (which == 3) {
+          cycles(h, 1 + draw.below(6));
+        } else {
+          h.wait_until([&h] { return h.dram().initialized(); }, 2000);
+          cycles(h, draw.below(h.timing().xs / 4 + 300));
+        }
+      }
+      bool powered_down = h.dram().in_power_down();
+      reset_and_access(h, draw, pool, round, cases[which]);
+      if (which == 0) expect(h, powered_down, "round %d: the reset did not land in power-down", round);
+
+      // Rounds 3 and 4 start their init themselves, after the reset that follows
+      if (which == 2 || which == 3) continue;
+      bool automatic = draw.below(2) != 0;
+      h.set_init_auto_start(automatic);
+      if (automatic) {
+        if (!h.wait_init_done()) throw TestAbort{"initialization after reset did not complete"};
+      } else {
+        init(h);
+      }
+      h.set_init_auto_start(false);
+      settle(h, 20000, "accesses of the first cycle after reset");
+      expect(h, first_handshake_ >= log_.last_refab + kTableTail,
+             "round %d: AXI transfer accepted at cycle %llu, the last init REFAB was at cycle %llu", round,
+             (unsigned long long)first_handshake_, (unsigned long long)log_.last_refab);
+    }
+
+    MixShape reads = shape;
+    reads.write = 0.2;
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 32 + 99, p, reads));
+  }
+
+  void reset_and_access(Harness& h, Draw& draw, const std::vector<uint32_t>& pool, int round, const char* where) {
+    h.note("round %d: reset %s", round, where);
+    traffic_.clear_sources();
+    h.reset(int(draw.below(12)) + 1);
+    uint64_t released = h.cycle();
+    first_handshake_ = ~uint64_t(0);
+    for (int p = 0; p < kNumPorts; p++) {
+      h.axi(p).read_incr(uint8_t(p), pool[draw.below(pool.size())], 1);
+      h.axi(p).write_block(uint8_t(p + 8), pool[draw.below(pool.size())], draw.block());
+    }
+    uint32_t status = 0xffffffffu;
+    bool error = h.apb_read(reg::kStatus, status);
+    expect(h, !error && status == 0 && h.cycle() == released + 2,
+           "round %d: STATUS read in the first cycle after reset gave 0x%x, PSLVERR %d, in %llu cycles", round, status,
+           error, (unsigned long long)(h.cycle() - released));
+    cycles(h, 100 + draw.below(200));
+    expect(h, first_handshake_ == ~uint64_t(0), "round %d: AXI transfer accepted at cycle %llu before initialization",
+           round, (unsigned long long)first_handshake_);
+  }
+
+  void on_aw(uint64_t cycle, int, const AxiWriteBurst&) override { handshake(cycle); }
+  void on_w(uint64_t cycle, int, const AxiWriteBurst&, int) override { handshake(cycle); }
+  void on_ar(uint64_t cycle, int, const AxiReadBurst&) override { handshake(cycle); }
+  void handshake(uint64_t cycle) { first_handshake_ = std::min(first_handshake_, cycle); }
+
+  // The default table ends with a REFAB and its wait of 504 CK
+  static constexpr uint64_t kTableTail = 504 / 4 - 1;
+  ActivityLog log_;
+  uint64_t first_handshake_ = 0;
+  uint64_t budget() const override { return 300000; }
+};
+SBM_REGISTER_TEST("reset_power_init", ResetPowerInit);
+
+// REFRESH LIMITS
+// Postponement and pull-in limits at their ends and in all-bank mode. Page traffic on eight banks
+// of each pseudo-channel keeps hits queued, so refresh is postponed, and the DRAM model checks the
+// debt at every CK. An idle stretch with power-down off must then pull refresh in to the limit.
+class RefreshLimits : public CheckedTest {
+  void run(Harness& h) override {
+    struct Setting {
+      bool all_bank;
+      unsigned postpone, pullin;
+    };
+    const Setting settings[4] = {{false, 1, 16}, {false, 16, 1}, {true, 3, 2}, {true, 16, 16}};
+    Draw draw(h.seed());
+    for (int round = 0; round < 4; round++) {
+      const Setting& s = settings[round];
+      if (round > 0) h.reset();
+      traffic_.clear_sources();
+      refresh_.all_bank = s.all_bank;
+      refresh_.postpone_limit = s.postpone;
+      refresh_.pullin_limit = s.pullin;
+      init(h);
+      h.apb_write_ok(reg::kPower, reg::power(false, 256));
+
+      tracking_ = true;
+      highest_ = -100;
+      for (int p = 0; p < kNumPorts; p++) {
+        auto d = std::make_shared<Draw>(h.seed() * 64 + uint64_t(round * 4 + p));
+        std::vector<std::array<int, 3>> pages;
+        for (int i = 0; i < 4; i++) pages.push_back({i % 2, int(d->below(kNumBanks)), int(d->below(kNumRows))});
+        traffic_.set_source(p, [=](Access& access) {
+          const auto& page = pages[d->below(pages.size())];
+          uint32_t addr = page_address(page[0], page[1], page[2], int(d->below(kNumCols)));
+          uint8_t id = uint8_t(d->below(kIdCount));
+          access = d->below(5) ? read_access(id, addr) : write_access(*d, id, addr);
+          return true;
+        });
+      }
+      cycles(h, 12000);
+      traffic_.stop();
+      settle(h, 20000, "traffic");
+      tracking_ = false;
+      int64_t busy_high = highest_;
+
+      // Idle with power-down off
+      uint64_t quiet = s.all_bank ? 6000 : 3000;
+      int64_t lowest[kNumPc] = {0, 0};
+      for (uint64_t i = 0; i < quiet; i++) {
+        cycles(h, 1);
+        for (int pc = 0; pc < kNumPc; pc++) lowest[pc] = std::min(lowest[pc], h.dram().refresh_debt(pc));
+      }
+      h.note("%s refresh, POSTPONE_LIMIT %u, PULLIN_LIMIT %u: largest debt %lld under traffic, idle debt "
+             "down to %lld and %lld", s.all_bank ? "all-bank" : "per-bank", s.postpone, s.pullin, (long long)busy_high,
+             (long long)lowest[0], (long long)lowest[1]);
+      for (int pc = 0; pc < kNumPc; pc++) {
+        expect(h, lowest[pc] <= -int64_t(s.pullin), "round %d: PC%d debt never below %lld while idle, PULLIN_LIMIT %u",
+               round, pc, (long long)lowest[pc], s.pullin);
+      }
+      expect(h, busy_high <= int64_t(s.postpone), "round %d: debt %lld above POSTPONE_LIMIT %u", round,
+             (long long)busy_high, s.postpone);
+    }
+  }
+
+  void stepped(Harness& h) override {
+    if (!tracking_) return;
+    for (int pc = 0; pc < kNumPc; pc++) highest_ = std::max(highest_, h.dram().refresh_debt(pc));
+  }
+
+  bool tracking_ = false;
+  int64_t highest_ = 0;
+  uint64_t budget() const override { return 400000; }
+};
+SBM_REGISTER_TEST("refresh_limits", RefreshLimits);
+
+// INIT TABLE WITHOUT A LAST ENTRY
+// All 16 entries are used and none has LAST, so the table must stop after entry 15. The MRS
+// entries go to one pseudo-channel or to both.
+class InitTableNoLast : public CheckedTest {
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    InitTable table{};
+    int entry = 0;
+    auto set = [&table, &entry](uint8_t command, uint8_t pc_mask, uint8_t bank, uint16_t addr, uint16_t wait_ck) {
+      table[entry].command = command;
+      table[entry].pc_mask = pc_mask;
+      table[entry].bank = bank;
+      table[entry].addr = addr;
+      table[entry].wait_ck = wait_ck;
+      entry++;
+    };
+    set(kRowNop, 3, 0, 0, 8);
+    set(kRowPrea, 3, 0, 0, 20);
+    for (int i = 0; i < 11; i++) {
+      uint8_t mask = uint8_t(1 + draw.below(3));
+      set(kRowMrs, mask, uint8_t(draw.below(16)), uint16_t(draw.below(0x8000)), uint16_t(12 + draw.below(8)));
+    }
+    set(kRowRefAb, 3, 0, 0, 504);
+    set(kRowRefAb, 3, 0, 0, 504);
+    set(kRowNop, 0, 0, 0, uint16_t(1 + draw.below(64)));
+    h.program_init_table(table);
+    init(h);
+    expect(h, h.dram().init_table_done(), "the DRAM model did not see the whole table");
+    MixShape shape;
+    shape.count = 80;
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed(), p, shape));
+  }
+};
+SBM_REGISTER_TEST("init_table_no_last", InitTableNoLast);
+
+// WRITE BATCH WATERMARKS
+// Ports 2 and 3 keep 64 reads queued on one bank of PC0, so a read is always eligible and the idle
+// trigger never fires. Port 0 adds one full write to other banks of PC0 every 25 cycles, to
+// blocks that no read touches, so only the watermark can start a write batch. MIN_READ_BATCH is 1
+// and MAX_WRITE_BATCH 64. A write beat is in its queue from at most 8 cycles after its W handshake
+// until its WR, which bounds the queue level at every WR: at the first WR of a batch at least
+// WQ_HIGH writes may be queued, at every WR more than WQ_LOW, and after the last WR of a batch no
+// more than WQ_LOW. WATERMARK is rewritten once under traffic, and batches near the write are not
+// checked.
+class WatermarkBatch : public CheckedTest {
+  struct Levels {
+    uint32_t low, high;
+  };
+
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    init(h);
+    h.apb_write_ok(reg::kBatch, reg::batch(1, 64));
+    levels_ = Levels{4, 20};
+    h.apb_write_ok(reg::kWatermark, reg::watermark(levels_.low, levels_.high));
+    read_bank_ = int(draw.below(kNumBanks));
+    checking_ = true;
+
+    for (int p = 2; p < kNumPorts; p++) {
+      auto d = std::make_shared<Draw>(h.seed() * 8 + uint64_t(p));
+      int bank = read_bank_;
+      traffic_.set_source(p, [=](Access& access) {
+        access = read_access(uint8_t(d->below(kIdCount)),
+                             page_address(0, bank, int(d->below(kNumRows)), int(d->below(kNumCols))));
+        return true;
+      });
+    }
+    auto d = std::make_shared<Draw>(h.seed() * 8);
+    int avoid = read_bank_;
+    traffic_.set_source(0, [=](Access& access) {
+      int bank = int(d->below(kNumBanks - 1));
+      if (bank >= avoid) bank++;
+      access = write_access(*d, uint8_t(d->below(kIdCount)),
+                            page_address(0, bank, int(d->below(kNumRows)), int(d->below(kNumCols))));
+      access.gap = 25;
+      return true;
+    });
+
+    cycles(h, 8000);
+    Levels next{uint32_t(8 + draw.below(8)), uint32_t(30 + draw.below(10))};
+    h.apb_write_ok(reg::kWatermark, reg::watermark(next.low, next.high));
+    changed_ = h.cycle() - 1;
+    previous_ = levels_;
+    levels_ = next;
+    cycles(h, 10000);
+    traffic_.stop();
+    checking_ = false;
+    settle(h, 40000, "end of traffic");
+
+    h.note("watermarks %u/%u then %u/%u: %llu write batches checked, %llu skipped near the change, %llu WR",
+           previous_.low, previous_.high, levels_.low, levels_.high, (unsigned long long)checked_,
+           (unsigned long long)skipped_, (unsigned long long)writes_issued_);
+    expect(h, checked_ >= 8, "only %llu write batches could be checked", (unsigned long long)checked_);
+  }
+
+  uint64_t handshakes_before(uint64_t cycle) const {
+    return uint64_t(std::lower_bound(w_cycles_.begin(), w_cycles_.end(), cycle) - w_cycles_.begin());
+  }
+
+  Levels levels_at(uint64_t cycle) const { return changed_ && cycle <= changed_ ? previous_ : levels_; }
+  bool near_change(uint64_t from, uint64_t to) const {
+    return changed_ && from <= changed_ + 30 && to + 30 >= changed_;
+  }
+
+  void on_w(uint64_t cycle, int port, const AxiWriteBurst&, int) override {
+    if (port == 0) w_cycles_.push_back(cycle);
+  }
+
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (command.pc != 0) return;
+    if (command.op == DramOp::kRd) {
+      if (in_batch_) end_batch();
+      in_batch_ = false;
+      return;
+    }
+    if (command.op != DramOp::kWr) return;
+
+    // Queue level at most, before the columns of this cycle
+    if (command.cycle != write_cycle_) {
+      write_cycle_ = command.cycle;
+      writes_before_ = writes_issued_;
+    }
+    uint64_t upper = handshakes_before(command.cycle) - writes_before_;
+    if (!in_batch_) {
+      in_batch_ = true;
+      batch_start_ = command.cycle;
+      start_upper_ = upper;
+      low_violation_ = 0;
+    }
+    if (upper <= levels_at(command.cycle).low && !low_violation_) low_violation_ = command.cycle;
+    writes_issued_++;
+    last_write_ = command.cycle;
+  }
+
+  void end_batch() {
+    if (!checking_ || batch_start_ < 2000) return;
+    if (near_change(batch_start_, last_write_)) {
+      skipped_++;
+      return;
+    }
+    checked_++;
+    Levels levels = levels_at(batch_start_);
+    uint64_t handshaked = last_write_ >= 11 ? handshakes_before(last_write_ - 11) : 0;
+    uint64_t lower_after = handshaked > writes_issued_ ? handshaked - writes_issued_ : 0;
+    if (start_upper_ < levels.high) {
+      harness().error("write batch at cycle %llu started with at most %llu writes queued, WQ_HIGH %u and reads eligible",
+                      (unsigned long long)batch_start_, (unsigned long long)start_upper_, levels.high);
+    }
+    if (low_violation_) {
+      harness().error("write batch from cycle %llu issued a WR at cycle %llu with at most %u writes queued, WQ_LOW %u",
+                      (unsigned long long)batch_start_, (unsigned long long)low_violation_, levels.low, levels.low);
+    }
+    if (lower_after > levels.low) {
+      harness().error("write batch from cycle %llu ended at cycle %llu with at least %llu writes queued, WQ_LOW %u",
+                      (unsigned long long)batch_start_, (unsigned long long)last_write_,
+                      (unsigned long long)lower_after, levels.low);
+    }
+  }
+
+  bool checking_ = false;
+  int read_bank_ = 0;
+  Levels levels_{16, 48};
+  Levels previous_{16, 48};
+  uint64_t changed_ = 0;
+  std::vector<uint64_t> w_cycles_;
+  uint64_t writes_issued_ = 0;
+  uint64_t writes_before_ = 0;
+  uint64_t write_cycle_ = 0;
+  bool in_batch_ = false;
+  uint64_t batch_start_ = 0;
+  uint64_t start_upper_ = 0;
+  uint64_t low_violation_ = 0;
+  uint64_t last_write_ = 0;
+  uint64_t checked_ = 0;
+  uint64_t skipped_ = 0;
+  uint64_t budget() const override { return 200000; }
+};
+SBM_REGISTER_TEST("watermark_batch", WatermarkBatch);
+
+// BYPASS LIMIT LOWERED UNDER TRAFFIC
+// Hits and a conflict every 150 cycles as above. POLICY.BYPASS_LIMIT switches between 15 and 2
+// every 1,500 to 2,500 cycles, and each drop waits until a port 3 read has been seen bypassed three
+// to six times. A port 3 read seen bypassed twice when the limit drops must not be bypassed again
+// once the write has had its cycle, and a port 3 read whose AR follows the drop may be bypassed at
+// most twice.
+// Bypasses are counted from the DFI as in the counter test, so the count is the smallest one the
+// DFI allows.
+class BypassLimitLowered : public CheckedTest {
+  static constexpr unsigned kHigh = 15;
+  static constexpr unsigned kLow = 2;
+  static constexpr uint64_t kPipeline = 6;   // cycles from a POLICY write to the first RD chosen after it
+
+  struct Victim {
+    uint64_t ar;
+    uint32_t location;
+    unsigned count = 0;
+    unsigned at_drop = 0;      // seen when the limit last dropped
+    bool pending_drop = false; // waiting when the limit last dropped
+    bool served = false;
+  };
+
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    init(h);
+    h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeAdaptive, kHigh));
+    bank_ = int(draw.below(kNumBanks));
+    driver_.start(h, h.seed() * 16, bank_, int(draw.below(kNumRows)), 150, 1000);
+
+    for (int change = 0; change < 12; change++) {
+      cycles(h, 1500 + draw.below(1000));
+
+      // A drop lands while a port 3 read is being bypassed
+      if (limit_ == kHigh) {
+        unsigned wanted = kLow + 1 + unsigned(draw.below(4));
+        for (int i = 0; i < 5000; i++) {
+          if (!victims_.empty() && !victims_.back().served && victims_.back().count >= wanted) break;
+          cycles(h, 1);
+        }
+      }
+      limit_ = limit_ == kHigh ? kLow : kHigh;
+      h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeAdaptive, limit_));
+      changed_ = h.cycle() - 1;
+      for (size_t i = 0; i < victims_.size(); i++) {
+        Victim& v = victims_[i];
+        if (limit_ == kLow) {
+          v.pending_drop = !v.served;
+          v.at_drop = v.count;
+        } else if (!v.served) {
+          limits_[i] = kHigh;   // the raised limit applies to the rest of its wait
+        }
+      }
+    }
+    cycles(h, 2000);
+    driver_.stop();
+    settle(h, 20000, "traffic");
+    h.note("%llu port 3 reads checked against a lowered limit, %llu waiting at a drop, most bypasses %u",
+           (unsigned long long)checked_after_, (unsigned long long)checked_waiting_, worst_);
+    expect(h, checked_after_ >= 10 && checked_waiting_ >= 1,
+           "only %llu reads after a drop and %llu reads waiting at one with two bypasses were checked",
+           (unsigned long long)checked_after_, (unsigned long long)checked_waiting_);
+  }
+
+  void on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) override {
+    uint32_t location = map_.location(burst.address.addr);
+    outstanding_[location].push_back(cycle);
+    if (port != 3) return;
+    Victim v{cycle, location};
+    v.pending_drop = false;
+    victims_.push_back(v);
+    limits_.push_back(limit_ == kLow && cycle > changed_ + 2 ? kLow : kHigh);
+  }
+
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (command.pc != 0 || command.bank != bank_) return;
+    if (command.op == DramOp::kAct) open_row_ = command.row;
+    if (command.op != DramOp::kRd) return;
+    uint32_t location = uint32_t(0) << 24 | uint32_t(bank_) << 20 | uint32_t(open_row_) << 5 | uint32_t(command.col);
+    auto found = outstanding_.find(location);
+    if (found == outstanding_.end() || found->second.empty()) return;
+    uint64_t ar = found->second.front();
+    found->second.pop_front();
+    for (size_t i = 0; i < victims_.size(); i++) {
+      Victim& v = victims_[i];
+      if (v.served) continue;
+      if (v.location == location && v.ar == ar) {
+        v.served = true;
+        finish_victim(v, limits_[i]);
+        continue;
+      }
+      if (location_row(v.location) == open_row_ || ar < v.ar + 8) continue;
+      v.count++;
+      worst_ = std::max(worst_, v.count);
+      bool after_drop = limit_ == kLow && command.cycle > changed_ + kPipeline;
+      if (after_drop && v.pending_drop && v.at_drop >= kLow) {
+        harness().error("port 3 read with AR at cycle %llu was bypassed at cycle %llu after BYPASS_LIMIT dropped to "
+                        "%u at cycle %llu, with %u bypasses seen before the drop",
+                        (unsigned long long)v.ar, (unsigned long long)command.cycle, kLow,
+                        (unsigned long long)changed_, v.at_drop);
+      }
+    }
+  }
+
+  void finish_victim(const Victim& v, unsigned limit) {
+    if (v.pending_drop && v.at_drop >= kLow) checked_waiting_++;
+    if (limit != kLow) return;
+    checked_after_++;
+    if (v.count > kLow) {
+      harness().error("port 3 read with AR at cycle %llu, after BYPASS_LIMIT dropped to %u, was bypassed %u times",
+                      (unsigned long long)v.ar, kLow, v.count);
+    }
+  }
+
+  void stepped(Harness& h) override { driver_.tick(h); }
+
+  HitsAndConflict driver_;
+  AddressMap map_ = AddressMap::defaults();
+  int bank_ = 0;
+  int open_row_ = -1;
+  unsigned limit_ = kHigh;
+  uint64_t changed_ = 0;
+  std::map<uint32_t, std::deque<uint64_t>> outstanding_;
+  std::vector<Victim> victims_;
+  std::vector<unsigned> limits_;
+  uint64_t checked_after_ = 0;
+  uint64_t checked_waiting_ = 0;
+  unsigned worst_ = 0;
+  uint64_t budget() const override { return 200000; }
+};
+SBM_REGISTER_TEST("bypass_limit_lowered", BypassLimitLowered);
+
+}  // namespace
+}  // namespace sbm
