@@ -1170,5 +1170,132 @@ class BypassLimitLowered : public CheckedTest {
 };
 SBM_REGISTER_TEST("bypass_limit_lowered", BypassLimitLowered);
 
+// WRITES WITH NO STROBE
+// Each of 16 blocks gets a full write and, after its B, a write whose strobes are all zero, from
+// another port. Both must reach the DFI as their own WR, the second with every mask bit set, and
+// the block must read back as the full write left it.
+class ZeroStrobeWrite : public CheckedTest {
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    init(h);
+    std::vector<uint32_t> blocks;
+    std::set<uint32_t> locations;
+    while (blocks.size() < 16) {
+      uint32_t addr = block_address(draw.below(uint64_t(1) << 25));
+      if (locations.insert(map_.location(addr)).second) blocks.push_back(addr);
+    }
+    for (size_t i = 0; i < blocks.size(); i++) h.axi(int(i % kNumPorts)).write_block(uint8_t(i), blocks[i], draw.block());
+    settle(h, 20000, "full writes");
+    for (size_t i = 0; i < blocks.size(); i++) {
+      h.axi(int((i + 1) % kNumPorts)).write_block(uint8_t(i), blocks[i], draw.block(), 0);
+    }
+    settle(h, 20000, "writes with no strobe");
+    cycles(h, 1500);
+
+    for (uint32_t addr : blocks) {
+      uint32_t location = map_.location(addr);
+      const auto& masks = writes_[location];
+      bool expected = masks.size() == 2 && masks[0] == 0xffffffffu && masks[1] == 0;
+      expect(h, expected, "block 0x%08x: %zu WR on the DFI, written byte masks 0x%08x then 0x%08x, expected a full "
+             "write and then a write of no byte", addr, masks.size(), masks.empty() ? 0u : masks[0],
+             masks.size() < 2 ? 0u : masks[1]);
+    }
+    for (size_t i = 0; i < blocks.size(); i++) h.axi(int((i + 2) % kNumPorts)).read_incr(uint8_t(i), blocks[i], 1);
+  }
+
+  void on_dram_data(uint64_t, int pc, int bank, int row, int col, bool write, const Block&, uint32_t mask) override {
+    if (!write) return;
+    uint32_t location = uint32_t(pc) << 24 | uint32_t(bank) << 20 | uint32_t(row) << 5 | uint32_t(col);
+    writes_[location].push_back(mask);
+  }
+
+  AddressMap map_ = AddressMap::defaults();
+  std::map<uint32_t, std::vector<uint32_t>> writes_;   // written byte masks per location, in DFI order
+};
+SBM_REGISTER_TEST("zero_strobe_write", ZeroStrobeWrite);
+
+// SELF-REFRESH REQUEST EDGES
+// SR_REQ written before INIT_START must take effect once INIT_DONE is set, with AXI requests
+// raised meanwhile completing after the exit. Under traffic, SR_REQ set and cleared again two to
+// six cycles later must still complete the entry within the bound and then exit, because the
+// request was seen.
+class SrRequestEdges : public CheckedTest {
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    std::vector<uint32_t> pool;
+    for (int i = 0; i < 64; i++) pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
+
+    // INIT_START is written together with SR_REQ, which a write of INIT_START alone would clear
+    h.apb_write_ok(reg::kCtrl, reg::kCtrlSrReq);
+    cycles(h, 20);
+    h.apb_write_ok(reg::kCtrl, reg::kCtrlSrReq | reg::kCtrlInitStart);
+    if (!h.wait_init_done()) throw TestAbort{"initialization did not complete"};
+    uint64_t done = h.cycle();
+    bool entered = h.wait_until([this] { return sre_ > 0; }, kSelfRefreshBound);
+    expect(h, entered, "SR_REQ written before INIT_START: no SRE within %llu cycles of INIT_DONE",
+           (unsigned long long)kSelfRefreshBound);
+    expect(h, first_sre_after_init(), "SRE at cycle %llu, before the wait of the last init entry at cycle %llu ended",
+           (unsigned long long)sre_, (unsigned long long)table_end_);
+    uint32_t status = h.apb_read(reg::kStatus);
+    expect(h, (status & reg::kStatusSrActive) != 0, "STATUS 0x%x in self-refresh requested before init", status);
+    h.note("SR_REQ before init: SRE %llu cycles after INIT_DONE was seen", (unsigned long long)(sre_ - std::min(sre_, done)));
+    for (int p = 0; p < kNumPorts; p++) {
+      h.axi(p).write_block(uint8_t(p), pool[draw.below(pool.size())], draw.block());
+      h.axi(p).read_incr(uint8_t(p + 4), pool[draw.below(pool.size())], 1);
+    }
+    cycles(h, 300);
+    h.apb_write_ok(reg::kCtrl, 0);
+    settle(h, 5000, "accesses raised in self-refresh");
+    expect(h, srx_ > sre_, "no SRX after SR_REQ was cleared");
+
+    MixShape shape;
+    shape.pool = pool;
+    shape.max_len = 3;
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 4, p, shape));
+    for (int round = 0; round < 6; round++) {
+      cycles(h, 1000 + draw.below(1000));
+      uint64_t entries = sre_count_;
+      uint64_t exits = srx_count_;
+      h.apb_write_ok(reg::kCtrl, reg::kCtrlSrReq);
+      uint64_t requested = h.cycle() - 1;
+      cycles(h, draw.below(5));
+      h.apb_write_ok(reg::kCtrl, 0);
+      for (uint64_t i = 0; i < kSelfRefreshBound + 500 && srx_count_ == exits; i++) cycles(h, 1);
+      expect(h, sre_count_ > entries && sre_ - requested <= kSelfRefreshBound,
+             "round %d: SR_REQ held for a few cycles: %s", round, sre_count_ > entries ? "SRE late" : "no SRE");
+      expect(h, srx_count_ > exits, "round %d: no SRX after a short SR_REQ", round);
+      if (sre_count_ > entries) {
+        h.note("round %d: SRE %llu cycles after a short SR_REQ, SRX %llu cycles after SRE", round,
+               (unsigned long long)(sre_ - requested), (unsigned long long)(srx_ - sre_));
+      }
+    }
+    traffic_.stop();
+  }
+
+  // The default table ends with a REFAB and its wait of 504 CK, and INIT_DONE follows that wait
+  bool first_sre_after_init() const { return sre_ + 1 >= table_end_ + 504 / 4; }
+
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (command.op == DramOp::kRefAb || command.op == DramOp::kMrs) table_end_ = std::max(table_end_, command.cycle);
+    if (command.op == DramOp::kSre) {
+      sre_ = command.cycle;
+      sre_count_++;
+    }
+    if (command.op == DramOp::kSrx) {
+      srx_ = command.cycle;
+      srx_count_++;
+    }
+  }
+
+  uint64_t table_end_ = 0;
+  uint64_t sre_ = 0;
+  uint64_t srx_ = 0;
+  uint64_t sre_count_ = 0;
+  uint64_t srx_count_ = 0;
+  uint64_t budget() const override { return 200000; }
+};
+SBM_REGISTER_TEST("sr_request_edges", SrRequestEdges);
+
 }  // namespace
 }  // namespace sbm
