@@ -418,12 +418,13 @@ class HitsAndConflict {
 };
 
 // BYPASS AND DISABLE COUNTERS
-// Hits and a conflict every 600 cycles as above. The counters are cleared on an idle channel and read once
-// it is idle again. A RD of a beat whose AR came at least 8 cycles after a waiting port 3 read
-// bypasses it, so the cycles of such RDs bound CNT_BYPASS from below, and the cycles with a column
-// to the bank while a port 3 read waits bound it from above. Port 3 reads are the only requests
-// another hit can pass, so CNT_DISABLE lies between the number of them seen bypassed
-// BYPASS_LIMIT times and the number of them. ACT, hit and bus counts must match the DFI exactly.
+// Hits and a conflict every 600 cycles as above, at BYPASS_LIMIT 2 and 6. The counters are cleared
+// on an idle channel and read once it is idle again. A RD of a beat whose AR came at least 8 cycles
+// after a waiting port 3 read bypasses it, so the cycles of such RDs bound CNT_BYPASS from below,
+// and the cycles with a column to the bank while a port 3 read waits bound it from above. Port 3
+// reads are the only requests another hit can pass, so CNT_DISABLE lies between the number of them
+// seen bypassed BYPASS_LIMIT times and the number of them. ACT, hit and bus counts must match the
+// DFI exactly.
 class CounterBypassDisable : public CheckedTest {
   struct Victim {
     uint64_t ar;
