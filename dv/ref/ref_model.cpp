@@ -4,6 +4,7 @@
 #include <cstdarg>
 #include <cstdio>
 #include <set>
+#include <unordered_set>
 
 namespace sbm {
 
@@ -23,12 +24,6 @@ std::string format(const char* format_string, ...) {
 constexpr uint32_t kBlockMask = (1u << 25) - 1;
 
 int parity(uint32_t value) { return __builtin_parity(value); }
-
-std::string order_key(const std::vector<uint64_t>& writes) {
-  std::string text;
-  for (uint64_t id : writes) text += std::to_string(id) + ",";
-  return text;
-}
 
 }  // namespace
 
@@ -156,10 +151,12 @@ void RefModel::check_drained() {
 
 std::string RefModel::summary() const {
   return format("ref model: %llu write beats, %llu read beats checked, %llu error beats, %llu B, "
-                "at most %zu write orders per block, %llu failures",
+                "at most %zu open states and %zu live writes per block, %zu states in one check, "
+                "%llu failures",
                 (unsigned long long)stats_.writes, (unsigned long long)stats_.reads,
                 (unsigned long long)stats_.error_beats, (unsigned long long)stats_.b_responses,
-                stats_.most_orders, (unsigned long long)stats_.failures);
+                stats_.most_states, stats_.most_live, stats_.most_visited,
+                (unsigned long long)stats_.failures);
 }
 
 // WRITES
@@ -205,7 +202,7 @@ void RefModel::on_w(uint64_t cycle, int port, const AxiWriteBurst& burst, int be
   write.w = cycle;
 
   BlockState& state = blocks_[write.location];
-  if (state.orders.empty()) state.orders.emplace_back();
+  if (state.frontiers.empty()) state.frontiers.emplace_back();
   // The previous write of this port, and per other port its latest write whose B came before this
   // AW. Earlier writes of a port follow through its own chain.
   auto last = p.last_write.find(write.location);
@@ -227,7 +224,6 @@ void RefModel::on_w(uint64_t cycle, int port, const AxiWriteBurst& burst, int be
   state.writes.push_back(id);
   state.recent.push_back(write);
   if (state.recent.size() > 8) state.recent.pop_front();
-  for (auto& order : state.orders) order.pending.push_back(id);
   p.last_write[write.location] = id;
   found->beats.push_back(id);
   stats_.writes++;
@@ -282,7 +278,7 @@ void RefModel::on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) {
   if (state.resp != kRespOkay) return;
   for (unsigned beat = 0; beat <= burst.address.len; beat++) {
     BlockState& block = blocks_[map_.location(beat_address(burst.address, beat))];
-    if (block.orders.empty()) block.orders.emplace_back();
+    if (block.frontiers.empty()) block.frontiers.emplace_back();
     block.reads.push_back({port, burst.address.id, cycle});
   }
 }
@@ -370,331 +366,353 @@ void RefModel::on_r(uint64_t cycle, int port, uint8_t id, const Block& data, uin
 }
 
 // WRITE ORDER SEARCH
+// The live writes of a block form a partial order of at most one chain per port. A path adds them
+// one at a time in an order that this partial order allows, and carries the block value and the
+// returned reads still waiting for their point. A read takes the first point that fits it, which
+// never blocks a path that a later point would allow.
 
-bool RefModel::peel(const Block& from, const Block& to, const std::vector<uint64_t>& set) const {
-  // Take writes off the end of the order while each one agrees with the value on every byte that no
-  // later write covers. A write that can be taken off stays so, so the first fit never blocks a solution.
-  uint32_t open = 0xffffffffu;
-  size_t count = set.size();
-  std::vector<const WriteBeat*> write(count);
-  std::unordered_map<uint64_t, size_t> index;
-  for (size_t i = 0; i < count; i++) {
-    write[i] = &writes_.at(set[i]);
-    index[set[i]] = i;
-  }
-  std::vector<unsigned> later(count, 0);   // writes of the set still to be taken that follow this one
-  for (size_t i = 0; i < count; i++) {
-    for (uint64_t before : write[i]->before) {
-      auto found = index.find(before);
-      if (found != index.end()) later[found->second]++;
+struct RefModel::Search {
+  struct Write {
+    uint64_t serial;
+    uint64_t w, b;
+    uint32_t strobe;
+    Block data;
+    std::vector<int> before;
+  };
+  struct Read {
+    uint64_t serial;
+    uint64_t r;
+    Block value;
+    int after;              // index of the earlier read of its port and ID, -1 once that one is placed
+    std::vector<int> lo;    // writes whose B came before its AR
+  };
+  struct Node {
+    std::vector<uint8_t> in;
+    Block value{};
+    std::vector<uint8_t> waiting;
+  };
+
+  std::vector<Write> writes;
+  std::vector<Read> reads;
+  std::unordered_map<uint64_t, int> write_index, read_index;
+  std::unordered_set<std::string> visited;
+  size_t limit;
+  size_t peak = 0;
+  bool overflow = false;
+
+  Search(const RefModel& model, const BlockState& state, const SeenRead* extra, uint64_t extra_serial, size_t limit)
+      : limit(limit) {
+    for (uint64_t serial : state.writes) {
+      const WriteBeat& beat = model.writes_.at(serial);
+      write_index[serial] = int(writes.size());
+      writes.push_back({serial, beat.w, beat.b, beat.strobe, beat.data, {}});
     }
-  }
-  std::vector<bool> taken(count, false);
-  for (size_t step = 0; step < count; step++) {
-    size_t pick = count;
-    for (size_t i = 0; i < count && pick == count; i++) {
-      if (taken[i] || later[i]) continue;
-      uint32_t covered = write[i]->strobe & open;
-      bool agrees = true;
-      for (int byte = 0; byte < kBlockBytes && agrees; byte++) {
-        if ((covered >> byte) & 1) agrees = write[i]->data[byte] == to[byte];
+    for (Write& write : writes) {
+      for (uint64_t other : model.writes_.at(write.serial).before) {
+        auto found = write_index.find(other);
+        if (found != write_index.end()) write.before.push_back(found->second);
       }
-      if (agrees) pick = i;
     }
-    if (pick == count) return false;
-    taken[pick] = true;
-    open &= ~write[pick]->strobe;
-    for (uint64_t before : write[pick]->before) {
-      auto found = index.find(before);
-      if (found != index.end()) later[found->second]--;
-    }
-  }
-  for (int byte = 0; byte < kBlockBytes; byte++) {
-    if (((open >> byte) & 1) && from[byte] != to[byte]) return false;
-  }
-  return true;
-}
 
-void RefModel::subsets(const std::vector<uint64_t>& set, const std::vector<bool>& required,
-                       const std::vector<bool>& allowed,
-                       const std::function<void(const std::vector<uint64_t>&, const std::vector<uint64_t>&)>& visit,
-                       bool& overflow) const {
-  std::unordered_map<uint64_t, size_t> index;
-  for (size_t i = 0; i < set.size(); i++) index[set[i]] = i;
-  std::vector<bool> chosen(set.size(), false);
-  size_t visits = 0;
-
-  std::function<void(size_t)> walk = [&](size_t i) {
-    if (overflow) return;
-    if (i == set.size()) {
-      if (++visits > subset_limit_) {
-        overflow = true;
-        return;
+    std::vector<std::pair<uint64_t, const SeenRead*>> seen;
+    for (const auto& entry : state.seen) seen.push_back({entry.first, &entry.second});
+    if (extra) seen.push_back({extra_serial, extra});
+    std::sort(seen.begin(), seen.end(), [](const auto& a, const auto& b) { return a.first < b.first; });
+    for (const auto& entry : seen) read_index[entry.first] = int(reads.size()), reads.push_back({});
+    for (const auto& entry : seen) {
+      Read& read = reads[size_t(read_index[entry.first])];
+      read.serial = entry.first;
+      read.r = entry.second->r;
+      read.value = entry.second->value;
+      auto after = read_index.find(entry.second->after);
+      read.after = entry.second->after && after != read_index.end() ? after->second : -1;
+      for (size_t i = 0; i < writes.size(); i++) {
+        if (writes[i].b != kNone && writes[i].b < entry.second->ar) read.lo.push_back(int(i));
       }
-      std::vector<uint64_t> in, out;
-      for (size_t k = 0; k < set.size(); k++) (chosen[k] ? in : out).push_back(set[k]);
-      visit(in, out);
+    }
+  }
+
+  // False when the frontier already holds a write that came too late for one of its reads
+  bool start(const Frontier& frontier, bool with_extra, uint64_t extra_serial, Node& node) const {
+    node.in.assign(writes.size(), 0);
+    node.value = frontier.value;
+    node.waiting.assign(reads.size(), 0);
+    for (uint64_t serial : frontier.included) node.in[size_t(write_index.at(serial))] = 1;
+    for (uint64_t serial : frontier.waiting) node.waiting[size_t(read_index.at(serial))] = 1;
+    if (with_extra) node.waiting[size_t(read_index.at(extra_serial))] = 1;
+    for (size_t k = 0; k < reads.size(); k++) {
+      if (!node.waiting[k]) continue;
+      for (size_t i = 0; i < writes.size(); i++) {
+        if (node.in[i] && writes[i].w >= reads[k].r) return false;
+      }
+    }
+    return true;
+  }
+
+  void place(Node& node) const {
+    for (bool changed = true; changed;) {
+      changed = false;
+      for (size_t k = 0; k < reads.size(); k++) {
+        const Read& read = reads[k];
+        if (!node.waiting[k] || read.value != node.value) continue;
+        if (read.after >= 0 && node.waiting[size_t(read.after)]) continue;
+        bool covered = std::all_of(read.lo.begin(), read.lo.end(), [&](int i) { return node.in[size_t(i)] != 0; });
+        if (!covered) continue;
+        node.waiting[k] = 0;
+        changed = true;
+      }
+    }
+  }
+
+  bool settled(const Node& node) const {
+    return std::none_of(node.waiting.begin(), node.waiting.end(), [](uint8_t w) { return w != 0; });
+  }
+
+  bool can_add(const Node& node, size_t i) const {
+    if (node.in[i]) return false;
+    for (int before : writes[i].before) {
+      if (!node.in[size_t(before)]) return false;
+    }
+    for (size_t k = 0; k < reads.size(); k++) {
+      if (node.waiting[k] && writes[i].w >= reads[k].r) return false;
+    }
+    return true;
+  }
+
+  Node add(const Node& node, size_t i) const {
+    Node next = node;
+    next.in[i] = 1;
+    for (int byte = 0; byte < kBlockBytes; byte++) {
+      if ((writes[i].strobe >> byte) & 1) next.value[size_t(byte)] = writes[i].data[size_t(byte)];
+    }
+    return next;
+  }
+
+  std::string key(const Node& node) const {
+    std::string text(node.in.begin(), node.in.end());
+    text.append(node.value.begin(), node.value.end());
+    text.append(node.waiting.begin(), node.waiting.end());
+    return text;
+  }
+
+  bool remember(const Node& node) {
+    if (!visited.insert(key(node)).second) return false;
+    peak = std::max(peak, visited.size());
+    if (visited.size() > limit) overflow = true;
+    return !overflow;
+  }
+
+  // A path from node that places every waiting read. Writes are tried in W order, which is close
+  // to the order the controller uses, so a correct design is usually confirmed on the first path.
+  bool find(Node node) {
+    place(node);
+    if (settled(node)) return true;
+    if (!remember(node)) return false;
+    for (size_t i = 0; i < writes.size(); i++) {
+      if (!can_add(node, i)) continue;
+      if (find(add(node, i))) return true;
+      if (overflow) return false;
+    }
+    return false;
+  }
+
+  // Every state at the first point of its path that lies below the point of every open or future
+  // read and of every write still to come. A future read sees all writes whose B it follows. A
+  // future write follows every placed read and every write whose B came before its AW.
+  void advance(Node node, const std::vector<uint8_t>& seen_by_reads, const std::vector<uint8_t>& before_writes,
+               std::vector<Node>& out, std::unordered_set<std::string>& out_keys) {
+    place(node);
+    auto holds = [&](const std::vector<uint8_t>& set) {
+      for (size_t i = 0; i < writes.size(); i++) {
+        if (set[i] && !node.in[i]) return false;
+      }
+      return true;
+    };
+    if (holds(seen_by_reads) || (settled(node) && holds(before_writes))) {
+      if (out_keys.insert(key(node)).second) out.push_back(node);
       return;
     }
-    bool can_take = allowed[i];
-    for (uint64_t before : writes_.at(set[i]).before) {
-      auto found = index.find(before);
-      if (found != index.end() && !chosen[found->second]) can_take = false;
-    }
-    if (can_take) {
-      chosen[i] = true;
-      walk(i + 1);
-      chosen[i] = false;
-    }
-    if (!required[i]) walk(i + 1);
-  };
-  walk(0);
-}
-
-void RefModel::expand(const BlockState& state, const Order& order, const Observation& read,
-                      std::vector<Order>& out, bool& overflow) const {
-  std::unordered_map<uint64_t, int> layer_of;   // 1-based layer, -1 pending
-  for (size_t i = 0; i < order.layers.size(); i++) {
-    for (uint64_t id : order.layers[i].writes) layer_of[id] = int(i) + 1;
-  }
-  for (uint64_t id : order.pending) layer_of[id] = -1;
-
-  size_t layers = order.layers.size();
-  std::vector<uint64_t> position(layers + 1, order.base_position);
-  for (size_t i = 1; i <= layers; i++) position[i] = position[i - 1] + order.layers[i - 1].writes.size();
-  auto value = [&](size_t i) -> const Block& { return i == 0 ? order.base : order.layers[i - 1].value; };
-
-  // Writes whose B came before the read's AR must be in the prefix
-  std::set<uint64_t> required;
-  size_t required_layer = 0;
-  bool required_pending = false;
-  for (uint64_t id : state.writes) {
-    const WriteBeat& write = writes_.at(id);
-    if (write.b == kNone || write.b >= read.ar) continue;
-    auto found = layer_of.find(id);
-    if (found == layer_of.end()) continue;
-    required.insert(id);
-    if (found->second < 0) {
-      required_pending = true;
-    } else {
-      required_layer = std::max(required_layer, size_t(found->second));
+    if (!remember(node)) return;
+    for (size_t i = 0; i < writes.size() && !overflow; i++) {
+      if (can_add(node, i)) advance(add(node, i), seen_by_reads, before_writes, out, out_keys);
     }
   }
 
-  unsigned key = unsigned(read.port) * kIdCount + read.id;
-  auto seen = order.seen.find(key);
-  uint64_t floor = seen == order.seen.end() ? order.base_position : seen->second;
-  const Block& data = *read.seen;
-
-  auto record = [&](Order next, uint64_t at) {
-    next.seen[key] = at;
-    out.push_back(std::move(next));
-  };
-
-  if (!required_pending) {
-    // Layer boundaries
-    for (size_t i = required_layer; i <= layers; i++) {
-      if (position[i] >= floor && value(i) == data) record(order, position[i]);
+  Frontier frontier(const Node& node) const {
+    Frontier result;
+    for (size_t i = 0; i < writes.size(); i++) {
+      if (node.in[i]) result.included.push_back(writes[i].serial);
     }
-
-    // Points inside a layer
-    for (size_t li = std::max<size_t>(required_layer, 1); li <= layers; li++) {
-      const std::vector<uint64_t>& members = order.layers[li - 1].writes;
-      if (members.size() < 2 || position[li] <= floor) continue;
-      std::vector<uint64_t> sorted = members;
-      std::sort(sorted.begin(), sorted.end(), [&](uint64_t a, uint64_t b) { return writes_.at(a).w < writes_.at(b).w; });
-      std::vector<bool> must(sorted.size()), allowed(sorted.size(), true);
-      for (size_t k = 0; k < sorted.size(); k++) must[k] = li == required_layer && required.count(sorted[k]);
-      subsets(sorted, must, allowed,
-              [&](const std::vector<uint64_t>& first, const std::vector<uint64_t>& rest) {
-                if (first.empty() || rest.empty()) return;
-                if (position[li - 1] + first.size() < floor) return;
-                if (!peel(value(li - 1), data, first) || !peel(data, value(li), rest)) return;
-                Order next = order;
-                Layer head{first, data};
-                Layer tail{rest, order.layers[li - 1].value};
-                next.layers[li - 1] = tail;
-                next.layers.insert(next.layers.begin() + long(li - 1), head);
-                record(std::move(next), position[li - 1] + first.size());
-              },
-              overflow);
+    std::sort(result.included.begin(), result.included.end());
+    result.value = node.value;
+    for (size_t k = 0; k < reads.size(); k++) {
+      if (node.waiting[k]) result.waiting.push_back(reads[k].serial);
     }
+    return result;
   }
-
-  // Pending writes appended as a new layer
-  if (!order.pending.empty()) {
-    std::vector<uint64_t> sorted = order.pending;
-    std::sort(sorted.begin(), sorted.end(), [&](uint64_t a, uint64_t b) { return writes_.at(a).w < writes_.at(b).w; });
-    std::vector<bool> must(sorted.size()), allowed(sorted.size());
-    for (size_t k = 0; k < sorted.size(); k++) {
-      must[k] = required.count(sorted[k]) > 0;
-      allowed[k] = writes_.at(sorted[k]).w < read.r;
-    }
-    subsets(sorted, must, allowed,
-            [&](const std::vector<uint64_t>& taken, const std::vector<uint64_t>& rest) {
-              if (taken.empty() || !peel(value(layers), data, taken)) return;
-              Order next = order;
-              next.layers.push_back(Layer{taken, data});
-              next.pending = rest;
-              record(std::move(next), position[layers] + taken.size());
-            },
-            overflow);
-  }
-}
-
-namespace {
-std::string canonical(const std::vector<uint64_t>& writes) {
-  std::vector<uint64_t> sorted = writes;
-  std::sort(sorted.begin(), sorted.end());
-  return order_key(sorted);
-}
-}  // namespace
+};
 
 bool RefModel::observe(uint32_t location, const Observation& read, bool commit) {
   BlockState& state = blocks_[location];
-  if (state.orders.empty()) state.orders.emplace_back();
+  if (state.frontiers.empty()) state.frontiers.emplace_back();
 
-  std::vector<Order> next;
-  bool overflow = false;
-  for (const Order& order : state.orders) {
-    expand(state, order, read, next, overflow);
-    if (next.size() > order_limit_) overflow = true;
-    if (overflow) break;
+  SeenRead seen;
+  seen.port = read.port;
+  seen.id = read.id;
+  seen.ar = read.ar;
+  seen.r = read.r;
+  seen.value = *read.seen;
+  unsigned key = unsigned(read.port) * kIdCount + read.id;
+  auto last = state.last_read.find(key);
+  if (last != state.last_read.end() && state.seen.count(last->second)) seen.after = last->second;
+
+  uint64_t serial = next_read_;
+  Search search(*this, state, &seen, serial, search_limit_);
+  std::vector<Frontier> kept;
+  bool undecided = false;
+  for (const Frontier& frontier : state.frontiers) {
+    Search::Node node;
+    if (!search.start(frontier, true, serial, node)) continue;
+    search.visited.clear();
+    search.overflow = false;
+    if (search.find(node)) {
+      search.place(node);
+      kept.push_back(search.frontier(node));
+    } else if (search.overflow) {
+      undecided = true;
+      kept.push_back(search.frontier(node));
+    }
   }
-  if (overflow) {
-    fail(format("block pc %d bank %d row %d col %d has too many possible write orders to check "
-                "(%zu kept, %zu writes live)",
+  stats_.most_visited = std::max(stats_.most_visited, search.peak);
+  if (undecided) {
+    fail(format("block pc %d bank %d row %d col %d: read could not be decided within %zu states "
+                "(%zu writes live, %zu reads open)",
                 location_pc(location), location_bank(location), location_row(location), location_col(location),
-                state.orders.size(), state.writes.size()));
-    return true;
+                search_limit_, state.writes.size(), state.seen.size()));
   }
-  if (next.empty()) return false;
+  if (kept.empty()) return false;
   if (!commit) return true;
 
-  state.orders = std::move(next);
-  deduplicate(state.orders);
-  stats_.most_orders = std::max(stats_.most_orders, state.orders.size());
+  state.frontiers = std::move(kept);
+  state.seen[serial] = seen;
+  state.last_read[key] = serial;
+  next_read_++;
+  stats_.most_states = std::max(stats_.most_states, state.frontiers.size());
+  stats_.most_live = std::max(stats_.most_live, state.writes.size());
   return true;
-}
-
-void RefModel::deduplicate(std::vector<Order>& orders) const {
-  std::set<std::string> keys;
-  std::vector<Order> unique;
-  for (auto& order : orders) {
-    auto raw = [](const Block& block) { return std::string(block.begin(), block.end()); };
-    std::string key = std::to_string(order.base_position) + "|" + raw(order.base) + "|";
-    for (const auto& layer : order.layers) key += canonical(layer.writes) + raw(layer.value) + "|";
-    key += canonical(order.pending) + "|";
-    for (const auto& entry : order.seen) key += std::to_string(entry.first) + ":" + std::to_string(entry.second) + ",";
-    if (keys.insert(key).second) unique.push_back(std::move(order));
-  }
-  orders = std::move(unique);
 }
 
 void RefModel::compact(uint32_t location, uint64_t now) {
   auto found = blocks_.find(location);
   if (found == blocks_.end()) return;
   BlockState& state = found->second;
+  if (state.frontiers.empty()) state.frontiers.emplace_back();
 
-  for (Order& order : state.orders) {
-    std::unordered_map<uint64_t, int> layer_of;
-    for (size_t i = 0; i < order.layers.size(); i++) {
-      for (uint64_t id : order.layers[i].writes) layer_of[id] = int(i) + 1;
-    }
-    for (uint64_t id : order.pending) layer_of[id] = -1;
-    size_t layers = order.layers.size();
-    std::vector<uint64_t> position(layers + 1, order.base_position);
-    for (size_t i = 1; i <= layers; i++) position[i] = position[i - 1] + order.layers[i - 1].writes.size();
-
-    // Lowest position a read can still observe: the start of the layer of its latest required write,
-    // found from the B cycles in order
-    std::vector<std::pair<uint64_t, uint64_t>> responded;   // B cycle, lowest position once required
-    for (uint64_t id : state.writes) {
-      const WriteBeat& write = writes_.at(id);
-      if (write.b == kNone) continue;
-      auto where = layer_of.find(id);
-      if (where == layer_of.end()) continue;
-      uint64_t at = where->second < 0 ? position[layers] : position[size_t(where->second) - 1];
-      responded.push_back({write.b, at});
-    }
-    std::sort(responded.begin(), responded.end());
-    for (size_t i = 1; i < responded.size(); i++) {
-      responded[i].second = std::max(responded[i].second, responded[i - 1].second);
-    }
-    auto lowest = [&](uint64_t before) {
-      auto end = std::lower_bound(responded.begin(), responded.end(), std::make_pair(before, uint64_t(0)));
-      return end == responded.begin() ? position[0] : std::prev(end)->second;
-    };
-    uint64_t floor = lowest(now);
-    for (const ReadWait& wait : state.reads) {
-      uint64_t bound = lowest(wait.ar);
-      auto seen = order.seen.find(unsigned(wait.port) * kIdCount + wait.id);
-      if (seen != order.seen.end()) bound = std::max(bound, seen->second);
-      floor = std::min(floor, bound);
-    }
-
-    while (!order.layers.empty() && order.base_position + order.layers.front().writes.size() <= floor) {
-      order.base_position += order.layers.front().writes.size();
-      order.base = order.layers.front().value;
-      order.layers.erase(order.layers.begin());
-    }
-    for (auto it = order.seen.begin(); it != order.seen.end();) {
-      it = it->second <= order.base_position ? order.seen.erase(it) : std::next(it);
-    }
-
-    // Positions count from the base, so orders that differ only in what they settled look alike
-    for (auto& entry : order.seen) entry.second -= order.base_position;
-    order.base_position = 0;
-  }
-  deduplicate(state.orders);
-
-  // Writes that no order still holds are settled in every base
-  std::set<uint64_t> live;
-  for (const Order& order : state.orders) {
-    for (const auto& layer : order.layers) live.insert(layer.writes.begin(), layer.writes.end());
-    live.insert(order.pending.begin(), order.pending.end());
-  }
-  std::vector<uint64_t> kept;
-  for (uint64_t id : state.writes) {
-    if (live.count(id)) {
-      kept.push_back(id);
-    } else {
-      writes_.erase(id);
+  // Writes that every open and future read must see, and writes that every write still to come
+  // must follow. An AR or AW of this same cycle may still arrive, so a B of this cycle orders neither.
+  uint64_t read_horizon = now;
+  for (const ReadWait& wait : state.reads) read_horizon = std::min(read_horizon, wait.ar);
+  uint64_t write_horizon = now;
+  for (const Port& port : ports_) {
+    for (const WriteBurstState& burst : port.writes) {
+      if (burst.w_done <= burst.address.len) write_horizon = std::min(write_horizon, burst.aw);
     }
   }
-  state.writes = std::move(kept);
-  // Writes referring to a settled write no longer need it
-  for (uint64_t id : state.writes) {
-    auto& before = writes_.at(id).before;
-    before.erase(std::remove_if(before.begin(), before.end(), [&](uint64_t other) { return !live.count(other); }),
-                 before.end());
+  std::vector<uint8_t> seen_by_reads(state.writes.size(), 0), before_writes(state.writes.size(), 0);
+  for (size_t i = 0; i < state.writes.size(); i++) {
+    const WriteBeat& write = writes_.at(state.writes[i]);
+    seen_by_reads[i] = write.b != kNone && write.b < read_horizon;
+    before_writes[i] = write.b != kNone && write.b < write_horizon;
   }
 
-  bool empty = state.writes.empty() && state.reads.empty() && state.orders.size() == 1 &&
-               state.orders.front().base == Block{};
+  // Move every frontier up to the first point that no later read or write can pass below
+  Search search(*this, state, nullptr, 0, compact_limit_);
+  std::vector<Search::Node> reached;
+  std::unordered_set<std::string> reached_keys;
+  for (const Frontier& frontier : state.frontiers) {
+    Search::Node node;
+    if (!search.start(frontier, false, 0, node)) continue;
+    search.advance(node, seen_by_reads, before_writes, reached, reached_keys);
+    if (search.overflow) return;
+  }
+  if (reached.empty()) return;
+
+  // A state that waits for more reads than another with the same writes and value adds nothing
+  std::vector<Frontier> frontiers;
+  for (size_t a = 0; a < reached.size(); a++) {
+    bool covered = false;
+    for (size_t b = 0; b < reached.size() && !covered; b++) {
+      if (a == b || reached[a].in != reached[b].in || reached[a].value != reached[b].value) continue;
+      bool subset = true;
+      for (size_t k = 0; k < reached[a].waiting.size() && subset; k++) {
+        subset = !reached[b].waiting[k] || reached[a].waiting[k];
+      }
+      covered = subset && (reached[a].waiting != reached[b].waiting || b < a);
+    }
+    if (!covered) frontiers.push_back(search.frontier(reached[a]));
+  }
+  state.frontiers = std::move(frontiers);
+  stats_.most_states = std::max(stats_.most_states, state.frontiers.size());
+
+  // Writes held by every frontier are settled
+  std::set<uint64_t> settled(state.frontiers.front().included.begin(), state.frontiers.front().included.end());
+  for (const Frontier& frontier : state.frontiers) {
+    std::set<uint64_t> both;
+    for (uint64_t serial : frontier.included) {
+      if (settled.count(serial)) both.insert(serial);
+    }
+    settled = std::move(both);
+  }
+  if (!settled.empty()) {
+    for (Frontier& frontier : state.frontiers) {
+      auto& included = frontier.included;
+      included.erase(std::remove_if(included.begin(), included.end(), [&](uint64_t s) { return settled.count(s) > 0; }),
+                     included.end());
+    }
+    std::vector<uint64_t> kept;
+    for (uint64_t serial : state.writes) {
+      if (settled.count(serial)) {
+        writes_.erase(serial);
+      } else {
+        kept.push_back(serial);
+      }
+    }
+    state.writes = std::move(kept);
+    for (uint64_t serial : state.writes) {
+      auto& before = writes_.at(serial).before;
+      before.erase(std::remove_if(before.begin(), before.end(), [&](uint64_t s) { return settled.count(s) > 0; }),
+                   before.end());
+    }
+  }
+
+  // Reads placed in every frontier are done
+  std::set<uint64_t> open;
+  for (const Frontier& frontier : state.frontiers) open.insert(frontier.waiting.begin(), frontier.waiting.end());
+  for (auto it = state.seen.begin(); it != state.seen.end();) {
+    it = open.count(it->first) ? std::next(it) : state.seen.erase(it);
+  }
+
+  bool empty = state.writes.empty() && state.reads.empty() && state.seen.empty() && state.frontiers.size() == 1 &&
+               state.frontiers.front().value == Block{};
   if (empty) blocks_.erase(found);
 }
 
 // REPORTS
 
 std::vector<Block> RefModel::candidates(const BlockState& state, uint64_t r) const {
-  std::vector<Block> values;
-  if (state.orders.empty()) return {Block{}};
-  const Order& order = state.orders.front();
-  values.push_back(order.base);
-  for (const auto& layer : order.layers) values.push_back(layer.value);
-  Block merged = values.back();
-  std::vector<uint64_t> sorted = order.pending;
-  std::sort(sorted.begin(), sorted.end(), [&](uint64_t a, uint64_t b) { return writes_.at(a).w < writes_.at(b).w; });
-  for (uint64_t id : sorted) {
-    const WriteBeat& write = writes_.at(id);
-    if (write.w >= r) continue;
+  if (state.frontiers.empty()) return {Block{}};
+  const Frontier& frontier = state.frontiers.front();
+  std::vector<Block> values{frontier.value};
+  Block merged = frontier.value;
+  for (uint64_t serial : state.writes) {
+    const WriteBeat& write = writes_.at(serial);
+    if (write.w >= r || std::binary_search(frontier.included.begin(), frontier.included.end(), serial)) continue;
     for (int byte = 0; byte < kBlockBytes; byte++) {
-      if ((write.strobe >> byte) & 1) merged[byte] = write.data[byte];
+      if ((write.strobe >> byte) & 1) merged[size_t(byte)] = write.data[size_t(byte)];
     }
+    if (merged != values.back()) values.push_back(merged);
   }
-  if (merged != values.back()) values.push_back(merged);
-  if (values.size() > 4) values.erase(values.begin(), values.end() - 4);
+  if (values.size() > 4) values.erase(values.begin() + 1, values.end() - 3);
   return values;
 }
 

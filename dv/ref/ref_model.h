@@ -46,7 +46,9 @@ class RefModel : public Listener {
     uint64_t error_beats = 0;     // error read beats checked
     uint64_t b_responses = 0;
     uint64_t failures = 0;
-    size_t most_orders = 1;       // largest number of write orders kept for one block
+    size_t most_states = 1;       // largest number of open states kept for one block
+    size_t most_live = 0;         // largest number of unsettled writes of one block
+    size_t most_visited = 0;      // largest number of states one check visited
   };
 
   explicit RefModel(Reporter reporter = nullptr) : reporter_(std::move(reporter)) { clear(); }
@@ -81,18 +83,21 @@ class RefModel : public Listener {
     std::vector<uint64_t> before;   // writes that must precede this one
   };
 
-  // One possible state of a block's write order. Writes in a layer form one observed step whose
-  // inner order is still open, and pending writes come after every layer.
-  struct Layer {
-    std::vector<uint64_t> writes;
+  // A returned read whose place in the write order is still open
+  struct SeenRead {
+    int port = 0;
+    uint8_t id = 0;
+    uint64_t ar = 0, r = 0;
     Block value{};
+    uint64_t after = 0;   // earlier read of the same port and ID on this block, 0 for none
   };
-  struct Order {
-    Block base{};
-    uint64_t base_position = 0;
-    std::vector<Layer> layers;
-    std::vector<uint64_t> pending;
-    std::map<unsigned, uint64_t> seen;  // port * 64 + id -> position last observed
+
+  // One possible state of a block: the live writes already in the order, the value they leave and
+  // the returned reads that still need a later point of the order
+  struct Frontier {
+    std::vector<uint64_t> included;   // sorted write serials
+    Block value{};
+    std::vector<uint64_t> waiting;    // sorted read serials
   };
 
   struct ReadWait {
@@ -101,10 +106,12 @@ class RefModel : public Listener {
     uint64_t ar;
   };
   struct BlockState {
-    std::vector<Order> orders;
-    std::vector<uint64_t> writes;     // every write still live in some order
-    std::vector<ReadWait> reads;      // read beats between AR and R
-    std::deque<WriteBeat> recent;     // last writes, settled or not, for failure reports
+    std::vector<Frontier> frontiers;
+    std::vector<uint64_t> writes;                  // live writes, in W order
+    std::unordered_map<uint64_t, SeenRead> seen;   // reads waiting in some frontier
+    std::map<unsigned, uint64_t> last_read;        // port * 64 + id -> its last returned read
+    std::vector<ReadWait> reads;                   // read beats between AR and R
+    std::deque<WriteBeat> recent;                  // last writes, settled or not, for failure reports
   };
 
   struct WriteBurstState {
@@ -137,20 +144,14 @@ class RefModel : public Listener {
     const Block* seen;
   };
 
+  struct Search;
+
   void clear();
   void fail(const std::string& text);
   std::string history(uint32_t location) const;
 
   bool observe(uint32_t location, const Observation& read, bool commit);
-  void expand(const BlockState& state, const Order& order, const Observation& read,
-              std::vector<Order>& out, bool& overflow) const;
-  bool peel(const Block& from, const Block& to, const std::vector<uint64_t>& set) const;
-  void subsets(const std::vector<uint64_t>& set, const std::vector<bool>& required,
-               const std::vector<bool>& allowed, const std::function<void(const std::vector<uint64_t>&,
-                                                                          const std::vector<uint64_t>&)>& visit,
-               bool& overflow) const;
   void compact(uint32_t location, uint64_t now);
-  void deduplicate(std::vector<Order>& orders) const;
   std::vector<Block> candidates(const BlockState& state, uint64_t r) const;
 
   Reporter reporter_;
@@ -159,11 +160,13 @@ class RefModel : public Listener {
   std::unordered_map<uint32_t, BlockState> blocks_;
   std::unordered_map<uint64_t, WriteBeat> writes_;
   uint64_t next_write_ = 1;
+  uint64_t next_read_ = 1;
   Stats stats_;
   std::vector<std::string> first_failures_;   // kept for the end-of-test summary
-  // Past these the model cannot check a block and reports it
-  size_t order_limit_ = 4096;
-  size_t subset_limit_ = 1u << 16;
+  // A check that visits more states than this reports the read as undecided. Compaction past its
+  // limit is put off, which loses nothing.
+  size_t search_limit_ = 1u << 18;
+  size_t compact_limit_ = 1u << 14;
 };
 
 }  // namespace sbm

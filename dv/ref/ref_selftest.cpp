@@ -1,6 +1,9 @@
 #include "ref_selftest.h"
 
+#include <algorithm>
+#include <map>
 #include <memory>
+#include <random>
 
 #include "ref_model.h"
 
@@ -311,6 +314,242 @@ const Case kCases[] = {
      }},
 };
 
+// CROSS-CHECK AGAINST ENUMERATION
+// Random handshake timelines on one block. A hidden memory lands each write between its W and
+// its B and samples each read between its AR and its R, which gives outcomes that the ordering
+// rules allow. Some reads then get another value. The verdict of the model must match a search of
+// every write order and every prefix of it, written straight from the rules.
+
+struct TimedWrite {
+  int port;
+  uint64_t aw, w, b, land;
+  uint32_t strobe;
+  Block data;
+};
+
+struct TimedRead {
+  int port;
+  uint8_t id;
+  uint64_t ar, r, sample;
+  Block value;
+};
+
+struct Timeline {
+  std::vector<TimedWrite> writes;
+  std::vector<TimedRead> reads;
+};
+
+Block after_landing(const std::vector<TimedWrite>& writes, uint64_t time) {
+  std::vector<size_t> order;
+  for (size_t i = 0; i < writes.size(); i++) {
+    if (writes[i].land <= time) order.push_back(i);
+  }
+  std::sort(order.begin(), order.end(), [&](size_t a, size_t b) {
+    return writes[a].land != writes[b].land ? writes[a].land < writes[b].land : a < b;
+  });
+  Block value{};
+  for (size_t i : order) value = merge(value, writes[i].data, writes[i].strobe);
+  return value;
+}
+
+// Events of one raw time share a cycle and reach the model in random order, as handshakes of one
+// cycle do in the harness. The hidden memory compares raw times strictly, so its outcomes stay allowed.
+Timeline random_timeline(std::mt19937& rng, int write_count, int read_count, int writer_ports, bool hold_b) {
+  auto below = [&](uint64_t n) { return uint64_t(rng() % n); };
+  const uint32_t strobes[] = {kAll, kAll, 0x0000ffffu, 0xffff0000u, 0x00ff00ffu, 0x0f0f0f0fu, 0x000000f0u};
+  Timeline line;
+  uint64_t span = uint64_t(write_count) * 4 + 20;
+  std::vector<TimedWrite> per_port[kNumPorts];
+  for (int k = 0; k < write_count; k++) {
+    TimedWrite write{};
+    write.port = int(below(uint64_t(writer_ports)));
+    write.aw = below(span);
+    write.strobe = strobes[below(sizeof strobes / sizeof strobes[0])];
+    write.data = pattern(uint8_t(k + 1));
+    per_port[write.port].push_back(write);
+  }
+  uint64_t last_event = 0;
+  for (auto& writes : per_port) {
+    std::sort(writes.begin(), writes.end(), [](const TimedWrite& a, const TimedWrite& b) { return a.aw < b.aw; });
+    for (size_t i = 0; i < writes.size(); i++) {
+      TimedWrite& write = writes[i];
+      if (i) write.aw = std::max(write.aw, writes[i - 1].aw + 1);
+      write.w = write.aw + 1 + below(3);
+      if (i) write.w = std::max(write.w, writes[i - 1].w + 1);
+      write.land = write.w + below(4);
+      if (i) write.land = std::max(write.land, writes[i - 1].land + 1);
+      write.b = write.land + 1 + below(4);
+      if (i) write.b = std::max(write.b, writes[i - 1].b + 1);
+      last_event = std::max(last_event, write.b);
+    }
+  }
+  std::map<unsigned, std::vector<TimedRead>> chains;
+  for (int k = 0; k < read_count; k++) {
+    TimedRead read{};
+    read.port = int(below(kNumPorts));
+    read.id = uint8_t(below(2));
+    read.ar = below(span + 10);
+    chains[unsigned(read.port) * kIdCount + read.id].push_back(read);
+  }
+  for (auto& entry : chains) {
+    auto& chain = entry.second;
+    std::sort(chain.begin(), chain.end(), [](const TimedRead& a, const TimedRead& b) { return a.ar < b.ar; });
+    for (size_t i = 0; i < chain.size(); i++) {
+      TimedRead& read = chain[i];
+      read.r = read.ar + 1 + below(14);
+      if (i) read.r = std::max(read.r, chain[i - 1].r + 1);
+      read.sample = read.ar + below(read.r - read.ar);
+      if (i) read.sample = std::max(read.sample, chain[i - 1].sample);
+      last_event = std::max(last_event, read.r);
+    }
+    line.reads.insert(line.reads.end(), chain.begin(), chain.end());
+  }
+
+  // Held responses come after every read has returned
+  for (auto& writes : per_port) {
+    for (size_t i = 0; i < writes.size() && hold_b; i++) writes[i].b = last_event + 1 + i;
+    line.writes.insert(line.writes.end(), writes.begin(), writes.end());
+  }
+  for (TimedRead& read : line.reads) read.value = after_landing(line.writes, read.sample);
+  return line;
+}
+
+void spoil(std::mt19937& rng, Timeline& line) {
+  TimedRead& read = line.reads[rng() % line.reads.size()];
+  const TimedWrite& write = line.writes[rng() % line.writes.size()];
+  switch (rng() % 3) {
+    case 0:
+      read.value = Block{};
+      break;
+    case 1:
+      read.value = merge(read.value, write.data, write.strobe);
+      break;
+    default: {
+      std::vector<TimedWrite> shuffled = line.writes;
+      std::shuffle(shuffled.begin(), shuffled.end(), rng);
+      Block value{};
+      size_t count = rng() % (shuffled.size() + 1);
+      for (size_t i = 0; i < count; i++) value = merge(value, shuffled[i].data, shuffled[i].strobe);
+      read.value = value;
+    }
+  }
+}
+
+// Feeds the timeline into a fresh model; true when the model reported a failure
+bool model_flags(const Timeline& line, RefModel::Stats* stats = nullptr) {
+  struct Event {
+    uint64_t raw;
+    unsigned tie;
+    int kind;   // 0 AW, 1 W, 2 B, 3 AR, 4 R
+    size_t index;
+  };
+  std::vector<Event> events;
+  unsigned tie = 0;
+  for (size_t i = 0; i < line.writes.size(); i++) {
+    events.push_back({line.writes[i].aw, tie++, 0, i});
+    events.push_back({line.writes[i].w, tie++, 1, i});
+    events.push_back({line.writes[i].b, tie++, 2, i});
+  }
+  for (size_t i = 0; i < line.reads.size(); i++) {
+    events.push_back({line.reads[i].ar, tie++, 3, i});
+    events.push_back({line.reads[i].r, tie++, 4, i});
+  }
+  std::mt19937 shuffle_rng(unsigned(events.size()) * 7919u);
+  for (Event& event : events) event.tie = unsigned(shuffle_rng() % 1000);
+  std::sort(events.begin(), events.end(), [](const Event& a, const Event& b) {
+    return a.raw != b.raw ? a.raw < b.raw : a.tie < b.tie;
+  });
+
+  std::vector<std::string> messages;
+  RefModel model([&](const std::string& text) { messages.push_back(text); });
+  std::vector<AxiWriteBurst> bursts(line.writes.size());
+  uint64_t serial = 1;
+  for (const Event& event : events) {
+    uint64_t cycle = 1000 + event.raw;
+    if (event.kind <= 2) {
+      const TimedWrite& write = line.writes[event.index];
+      AxiWriteBurst& burst = bursts[event.index];
+      if (event.kind == 0) {
+        burst.serial = serial++;
+        burst.address.id = uint8_t(event.index);
+        burst.address.addr = kX;
+        burst.address.len = 0;
+        burst.address.size = 5;
+        burst.address.burst = kBurstIncr;
+        burst.data = {write.data};
+        burst.strobe = {write.strobe};
+        model.on_aw(cycle, write.port, burst);
+      } else if (event.kind == 1) {
+        model.on_w(cycle, write.port, burst, 0);
+      } else {
+        model.on_b(cycle, write.port, burst.address.id, kRespOkay, &burst);
+      }
+    } else {
+      const TimedRead& read = line.reads[event.index];
+      if (event.kind == 3) {
+        AxiReadBurst burst;
+        burst.serial = serial++;
+        burst.address.id = read.id;
+        burst.address.addr = kX;
+        burst.address.len = 0;
+        burst.address.size = 5;
+        burst.address.burst = kBurstIncr;
+        model.on_ar(cycle, read.port, burst);
+      } else {
+        model.on_r(cycle, read.port, read.id, read.value, kRespOkay, true, nullptr, 0);
+      }
+    }
+  }
+  if (stats) *stats = model.stats();
+  return !messages.empty();
+}
+
+// True when some write order and choice of prefixes explains every read
+bool orders_allow(const Timeline& line) {
+  size_t n = line.writes.size();
+  std::vector<size_t> order(n);
+  for (size_t i = 0; i < n; i++) order[i] = i;
+  auto precedes = [&](size_t a, size_t b) {
+    const TimedWrite& x = line.writes[a];
+    const TimedWrite& y = line.writes[b];
+    return (x.port == y.port && x.w < y.w) || x.b < y.aw;
+  };
+  std::vector<size_t> reads(line.reads.size());
+  for (size_t i = 0; i < reads.size(); i++) reads[i] = i;
+  std::sort(reads.begin(), reads.end(), [&](size_t a, size_t b) { return line.reads[a].ar < line.reads[b].ar; });
+  do {
+    bool legal = true;
+    for (size_t i = 0; i < n && legal; i++) {
+      for (size_t j = i + 1; j < n && legal; j++) legal = !precedes(order[j], order[i]);
+    }
+    if (!legal) continue;
+    std::vector<Block> value(n + 1);
+    for (size_t k = 0; k < n; k++) value[k + 1] = merge(value[k], line.writes[order[k]].data, line.writes[order[k]].strobe);
+    std::map<unsigned, size_t> floor;
+    bool explained = true;
+    for (size_t index : reads) {
+      const TimedRead& read = line.reads[index];
+      unsigned chain = unsigned(read.port) * kIdCount + read.id;
+      size_t low = floor.count(chain) ? floor[chain] : 0;
+      for (size_t k = 0; k < n; k++) {
+        if (line.writes[order[k]].b < read.ar) low = std::max(low, k + 1);
+      }
+      size_t pick = n + 1;
+      for (size_t k = low; k <= n && pick > n; k++) {
+        if (k > 0 && line.writes[order[k - 1]].w >= read.r) break;
+        if (value[k] == read.value) pick = k;
+      }
+      if (pick > n) {
+        explained = false;
+        break;
+      }
+      floor[chain] = pick;
+    }
+    if (explained) return true;
+  } while (std::next_permutation(order.begin(), order.end()));
+  return false;
+}
+
 }  // namespace
 
 unsigned ref_model_selftest(const std::function<void(const std::string&)>& print) {
@@ -326,6 +565,44 @@ unsigned ref_model_selftest(const std::function<void(const std::string&)>& print
       for (const auto& message : bench->messages) print("       " + message);
     }
   }
+
+  // Small timelines against enumeration
+  std::mt19937 rng(20261221);
+  unsigned agreed = 0, flagged = 0, mismatched = 0;
+  for (int round = 0; round < 1500; round++) {
+    Timeline line = random_timeline(rng, 2 + int(rng() % 5), 2 + int(rng() % 6), 2 + int(rng() % 3), rng() % 4 == 0);
+    if (rng() % 3 == 0) spoil(rng, line);
+    bool expected = !orders_allow(line);
+    bool seen = model_flags(line);
+    if (seen == expected) {
+      agreed++;
+      flagged += seen;
+    } else if (++mismatched <= 5) {
+      print(std::string("WRONG  cross-check round ") + std::to_string(round) + (seen ? ": flagged" : ": accepted") +
+            " where enumeration " + (expected ? "finds no order" : "finds an order"));
+    }
+  }
+  print("cross-check: " + std::to_string(agreed) + " timelines agree with enumeration (" + std::to_string(flagged) +
+        " flagged), " + std::to_string(mismatched) + " disagree");
+  if (mismatched || flagged == 0 || flagged == agreed) failed++;
+
+  // Four ports with 36 or 64 writes in flight to one block under held B, read throughout
+  unsigned wide_wrong = 0;
+  size_t wide_live = 0;
+  for (int round = 0; round < 8; round++) {
+    Timeline line = random_timeline(rng, round % 2 ? 64 : 36, 48, kNumPorts, true);
+    RefModel::Stats stats;
+    bool accepted = !model_flags(line, &stats);
+    wide_live = std::max(wide_live, stats.most_live);
+    Timeline spoiled = line;
+    TimedRead& read = spoiled.reads[rng() % spoiled.reads.size()];
+    read.value[0] ^= 0x5a;   // no write carries this byte value
+    bool caught = model_flags(spoiled);
+    if (!accepted || !caught) wide_wrong++;
+  }
+  print("held B: " + std::to_string(8 - wide_wrong) + " of 8 timelines judged right, up to " +
+        std::to_string(wide_live) + " writes live in one block");
+  if (wide_wrong || wide_live < 30) failed++;
   return failed;
 }
 
