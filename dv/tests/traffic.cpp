@@ -624,9 +624,21 @@ void BypassChecker::attach(Harness& h, DfiMonitor& dfi) {
   dfi.on_column = [this](const DramCommand& command, int row) { column(command, row); };
 }
 
-void BypassChecker::on_reset(uint64_t) {
+void BypassChecker::on_reset(uint64_t cycle) {
   outstanding_.clear();
   victims_.clear();
+  limits_.assign(1, {cycle, 8});
+}
+
+void BypassChecker::on_apb(uint64_t cycle, bool write, uint32_t addr, uint32_t data, bool slverr) {
+  if (!write || slverr || (addr & 0xffc) != reg::kPolicy) return;
+  unsigned limit = (data >> 4) & 15;
+  unsigned old = limits_.back().second;
+  limits_.push_back({cycle + 1, limit});
+  for (auto& victim : victims_) {
+    if (limit < old && victim.second.count >= limit) victim.second.above = true;
+    if (limit > old) victim.second.raised = victim.second.count;
+  }
 }
 
 void BypassChecker::on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) {
@@ -639,6 +651,20 @@ void BypassChecker::on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) {
   }
 }
 
+unsigned BypassChecker::limit_at(uint64_t cycle) const {
+  unsigned limit = limits_.front().second;
+  for (const auto& change : limits_) {
+    if (change.first <= cycle) limit = change.second;
+  }
+  return limit;
+}
+
+unsigned BypassChecker::most_waiting() const {
+  unsigned most = 0;
+  for (const auto& victim : victims_) most = std::max(most, victim.second.count);
+  return most;
+}
+
 void BypassChecker::column(const DramCommand& command, int row) {
   if (command.op != DramOp::kRd || row < 0) return;
   uint32_t location = uint32_t(command.pc) << 24 | uint32_t(command.bank) << 20 | uint32_t(row) << 5 |
@@ -649,22 +675,35 @@ void BypassChecker::column(const DramCommand& command, int row) {
   found->second.pop_front();
   if (found->second.empty()) outstanding_.erase(found);
 
+  // A request reaching the limit makes its bank bypass-limited in the next cycle, so a bypass chosen
+  // in cycle t needs a count below the limit in force in cycle t - 1
+  unsigned allowed = 0;
+  for (uint64_t back = 2; back <= kChoiceWindow + 1 && back <= command.cycle; back++) {
+    allowed = std::max(allowed, limit_at(command.cycle - back));
+  }
+
   for (auto it = victims_.begin(); it != victims_.end();) {
     uint32_t victim = it->first;
+    Beat& waiting = it->second;
     bool same_bank = (victim >> 20) == (location >> 20);
-    if (beat.port == watched_ && beat.serial == it->second.serial && victim == location) {
+    if (beat.port == watched_ && beat.serial == waiting.serial && victim == location) {
       checked_++;
-      worst_ = std::max(worst_, it->second.count);
-      if (it->second.count > limit_ && harness_) {
-        harness_->error("read of port %d at pc %d bank %d row %d (AR cycle %llu) was passed by %u younger hits to "
-                        "another row, limit %u",
-                        watched_, location_pc(victim), location_bank(victim), location_row(victim),
-                        (unsigned long long)it->second.ar, it->second.count, limit_);
-      }
+      worst_ = std::max(worst_, waiting.count);
+      if (waiting.above) held_above_++;
+      if (waiting.count > waiting.raised && waiting.raised) gained_after_raise_++;
       it = victims_.erase(it);
       continue;
     }
-    if (same_bank && location_row(victim) != row && beat.ar >= it->second.ar + 8) it->second.count++;
+    if (same_bank && location_row(victim) != row && beat.ar >= waiting.ar + 8) {
+      if (waiting.count >= allowed && harness_) {
+        harness_->error("read of port %d at pc %d bank %d row %d (AR cycle %llu) passed again at cycle %llu by a "
+                        "younger hit to row %d after %u bypasses, limit %u",
+                        watched_, location_pc(victim), location_bank(victim), location_row(victim),
+                        (unsigned long long)waiting.ar, (unsigned long long)command.cycle, row, waiting.count,
+                        allowed);
+      }
+      waiting.count++;
+    }
     ++it;
   }
 }

@@ -249,16 +249,27 @@ class IdleAccount : public Listener {
 // before its own RD and belong to beats whose AR came at least 8 cycles after its own. RDs are
 // matched to the oldest outstanding beat of their block, so the count is the smallest one the DFI
 // allows. Only read-only workloads can be matched this way, because a forwarded read issues no RD.
+//
+// Every counted bypass must find the beat below the limit in force when the column was chosen, so
+// a beat may keep a count above a lowered limit but gains nothing more. The DFI does not show the
+// cycle of the choice, so a column is held to the largest limit in force during the kChoiceWindow
+// cycles before it appears.
 class BypassChecker : public Listener {
  public:
+  static constexpr uint64_t kChoiceWindow = 8;
+
   void attach(Harness& h, DfiMonitor& dfi);
-  void set_limit(unsigned limit) { limit_ = limit; }
+  void set_limit(unsigned limit) { limits_.assign(1, {0, limit}); }
   void watch_port(int port) { watched_ = port; }
   unsigned worst() const { return worst_; }
   uint64_t checked() const { return checked_; }
+  unsigned most_waiting() const;        // largest count among beats not yet issued
+  uint64_t held_above() const { return held_above_; }
+  uint64_t gained_after_raise() const { return gained_after_raise_; }
 
   void on_reset(uint64_t cycle) override;
   void on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) override;
+  void on_apb(uint64_t cycle, bool write, uint32_t addr, uint32_t data, bool slverr) override;
 
  private:
   struct Beat {
@@ -266,17 +277,22 @@ class BypassChecker : public Listener {
     int port;
     uint64_t serial;
     unsigned count;
+    bool above = false;     // count reached a lowered limit when it was written
+    unsigned raised = 0;    // count when the limit was last raised
   };
   void column(const DramCommand& command, int row);
+  unsigned limit_at(uint64_t cycle) const;
 
   Harness* harness_ = nullptr;
   AddressMap map_ = AddressMap::defaults();
   std::unordered_map<uint32_t, std::deque<Beat>> outstanding_;
   std::vector<std::pair<uint32_t, Beat>> victims_;
-  unsigned limit_ = 8;
+  std::vector<std::pair<uint64_t, unsigned>> limits_{{0, 8}};   // first cycle in force, limit
   int watched_ = 3;
   unsigned worst_ = 0;
   uint64_t checked_ = 0;
+  uint64_t held_above_ = 0;
+  uint64_t gained_after_raise_ = 0;
 };
 
 // DISTURBANCES
