@@ -17,7 +17,7 @@ TB_CXX ?= $(firstword $(foreach cxx,clang++ clang++-19 clang++-14,$(shell comman
 TB_RTL_F    := rtl/sbm_top.f $(wildcard rtl/sbm_chk.f)
 TB_RTL_SRC  := $(shell cat $(TB_RTL_F) 2>/dev/null) $(TB_RTL_F)
 TB_CPP      := $(wildcard $(TB_DIR)/*.cpp dv/ref/*.cpp dv/tests/*.cpp)
-TB_HDR      := $(wildcard $(TB_DIR)/*.h dv/ref/*.h dv/tests/*.h)
+TB_HDR      := $(wildcard $(TB_DIR)/*.h dv/ref/*.h dv/tests/*.h sw/*.h)
 
 ifeq ($(TB_TRACE),1)
 TB_TRACE_FLAGS := --trace -CFLAGS -DSBM_TRACE
