@@ -11,7 +11,7 @@ namespace {
 // POLICY.BYPASS_LIMIT drops, at or below its count in most rounds and above it in the others, and
 // is raised again 300 cycles later, or after 4 cycles in every fourth round, while the read still
 // waits for its row. The bypass checker holds every bypass to the limit in force.
-class BypassLimitLowered : public CheckedTest {
+class BypassLimitChange : public CheckedTest {
   void run(Harness& h) override {
     // Hits to one bank then issue every third cycle, so a run of bypasses lasts well past the
     // cycles in which the checker still allows the old limit
@@ -92,7 +92,7 @@ class BypassLimitLowered : public CheckedTest {
   BypassChecker bypass_;
   uint64_t budget() const override { return 100000; }
 };
-SBM_REGISTER_TEST("bypass_limit_lowered", BypassLimitLowered);
+SBM_REGISTER_TEST("bypass_limit_change", BypassLimitChange);
 
 }  // namespace
 }  // namespace sbm
