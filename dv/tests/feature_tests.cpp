@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <iterator>
 #include <map>
 #include <memory>
 #include <set>
@@ -159,13 +160,20 @@ SBM_REGISTER_TEST("map_select_hash", MapSelectHash);
 // rows is the order in which the arbiter granted the beats. Rounds of reads test the read arbiter
 // and rounds of writes, which only the idle trigger drains, the write arbiter.
 //
-// Ports of the lower classes start first and keep a backlog. A port of a higher class joins once
-// the queue is full, and from then on every freed entry must go to it until its beats are
-// granted. In the last round all ports are of one class and the grants of the full queue must
-// follow PORT_WEIGHT.
+// Ports of the lower classes start first and keep a backlog, and a port of a higher class joins
+// once the queue is full. From then on the arbiter grants exactly one beat in each cycle in which
+// it grants, so the lost cycles of every waiting port can be counted from the grant order. The
+// counts before the queue filled are not seen and start as a range, which the first grants narrow.
+// Each grant is checked against the age promotion rule. In the weight rounds all ports are of
+// one class and the grants of the full queue must follow PORT_WEIGHT.
 class ArbiterClassOrder : public CheckedTest {
   static constexpr int kFullQueue = 64;
-  static constexpr int kSlack = 2;
+  static constexpr int kPromoteAt = 8;        // lost cycles
+  static constexpr int kGrantWithin = 11;     // granting cycles
+  static constexpr uint64_t kFullAfter = 100; // cycles from the start of a round
+  static constexpr uint64_t kSplitDelay = 16; // AR or W handshake to the beat waiting at the arbiter
+  static constexpr uint64_t kFreeLead = 4;    // a freed entry can be granted before its ACT shows
+  static constexpr uint64_t kGrantLag = 8;    // and at most this long after its column command
 
   struct Beat {
     int port;
@@ -179,13 +187,15 @@ class ArbiterClassOrder : public CheckedTest {
     h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeClosed, 8));
     h.apb_write_ok(reg::kPower, reg::power(false, 256));
 
-    for (int round = 0; round < 6; round++) {
+    for (int round = 0; round < 7; round++) {
       write_ = round >= 4;
       pc_ = int(draw.below(kNumPc));
       bank_ = int(draw.below(kNumBanks));
       beats_.clear();
       order_.clear();
       acts_.clear();
+      columns_.clear();
+      round_start_ = h.cycle();
       int ports[kNumPorts] = {0, 1, 2, 3};
       for (int i = kNumPorts - 1; i > 0; i--) std::swap(ports[i], ports[draw.below(uint64_t(i) + 1)]);
       uint32_t threshold = uint32_t(1 + draw.below(15));
@@ -193,11 +203,11 @@ class ArbiterClassOrder : public CheckedTest {
       uint32_t high_qos = threshold + uint32_t(draw.below(16 - threshold));
       uint32_t low_qos = uint32_t(draw.below(threshold));
 
-      if (round != 3) {
+      if (round != 3 && round != 6) {
         h.apb_write_ok(reg::kPortWeight, 0x1111);
         // Round 0: one urgent port joins three normal ones. Round 1: a high class port instead.
         // Round 2: a high class port joins, then an urgent one. Rounds 4 and 5 repeat rounds 0 and
-        // 1 with writes.
+        // 1 with writes. Round 6 repeats the weights of round 3 with writes.
         int late = ports[3];
         int second = ports[2];
         int normals = round == 2 ? 2 : 3;
@@ -216,12 +226,9 @@ class ArbiterClassOrder : public CheckedTest {
         settle(h, 20000, "round");
         drained(h);
         h.set_port_urgent(0);
-        if (round == 2) {
-          check_block(h, round, second);
-          check_block(h, round, late);
-        } else {
-          check_block(h, round, late);
-        }
+        check_promotion(h, round);
+        if (round == 2) check_backlog(h, round, second);
+        check_backlog(h, round, late);
       } else {
         unsigned weight[kNumPorts];
         uint32_t value = 0;
@@ -244,7 +251,7 @@ class ArbiterClassOrder : public CheckedTest {
 
   // A write has its B once it is queued, so the ports drain before the bank has served every beat
   void drained(Harness& h) {
-    for (int i = 0; i < 20000 && order_.size() < beats_.size(); i++) cycles(h, 1);
+    for (int i = 0; i < 20000 && columns_.size() < beats_.size(); i++) cycles(h, 1);
   }
 
   void send(Harness& h, Draw& draw, int port, int count, uint32_t qos, int rank) {
@@ -272,47 +279,134 @@ class ArbiterClassOrder : public CheckedTest {
     }
   }
 
-  // Positions of the port's beats in grant order, and the lower class beats among them
-  void check_block(Harness& h, int round, int port) {
-    int rank = -1;
-    std::vector<size_t> positions;
+  // The late port must have met lower class beats still waiting after its last grant
+  void check_backlog(Harness& h, int round, int port) {
+    size_t last = 0;
+    bool found = false;
     for (size_t i = 0; i < order_.size(); i++) {
-      const Beat& beat = beats_[order_[i]];
-      if (beat.port == port) {
-        positions.push_back(i);
-        rank = beat.rank;
+      if (beats_[order_[i]].port == port) {
+        last = i;
+        found = true;
       }
     }
-    if (positions.empty()) {
+    if (!found) {
       h.error("round %d: no ACT for port %d", round, port);
       return;
     }
-    size_t first = positions.front(), last = positions.back();
-    size_t lower_inside = 0, lower_after = 0;
-    for (size_t i = first; i < order_.size(); i++) {
-      const Beat& beat = beats_[order_[i]];
-      if (beat.rank >= rank) continue;
-      if (i < last) lower_inside++;
-      if (i > last) lower_after++;
-    }
-
-    // The queue held at most 64 older beats when the first beat reached the arbiter, counted from
-    // its AR or W handshake
-    uint64_t arrival = beats_[order_[first]].ar + 16;
-    size_t served = size_t(std::count_if(acts_.begin(), acts_.end(), [arrival](uint64_t c) { return c < arrival; }));
-    std::string classes;
-    for (size_t i = first; i <= last; i++) classes += char('0' + beats_[order_[i]].rank);
-    h.note("round %d: classes in grant order from position %zu: %s", round, first, classes.c_str());
-    h.note("round %d: port %d (class %d) granted at positions %zu to %zu, %zu lower class beats among them, %zu "
-           "after, %zu served before it arrived", round, port, rank, first, last, lower_inside, lower_after, served);
-    expect(h, lower_inside <= size_t(kSlack),
-           "round %d: %zu beats of a lower class were granted between the first and last beat of port %d (class %d)",
-           round, lower_inside, port, rank);
-    expect(h, first <= served + kFullQueue + kSlack,
-           "round %d: the first beat of port %d (class %d) was granted at position %zu, %zu beats were served before "
-           "it reached the arbiter", round, port, rank, first, served);
+    int rank = beats_[order_[last]].rank;
+    size_t lower_after = 0;
+    for (size_t i = last + 1; i < order_.size(); i++) lower_after += beats_[order_[i]].rank < rank;
     expect(h, lower_after >= 16, "round %d: only %zu lower class beats were left after port %d, so its class was not "
            "tested against a backlog", round, lower_after, port);
+  }
+
+  // AGE PROMOTION
+  enum class Waiting { kNo, kMaybe, kYes };
+
+  // Grant k of a full queue reuses the entry of request k-64, so it falls between that request's
+  // ACT and its column command, give or take the pipeline
+  Waiting waiting_at(size_t k, int port, const std::vector<size_t>& granted, const std::vector<size_t>& total,
+                     const uint64_t arrival[kNumPorts]) const {
+    if (granted[port] >= total[port] || arrival[port] == UINT64_MAX) return Waiting::kNo;
+    size_t freed = k - kFullQueue;
+    uint64_t earliest = acts_[freed] > kFreeLead ? acts_[freed] - kFreeLead : 0;
+    uint64_t latest = columns_[freed] + kGrantLag;
+    if (earliest >= arrival[port] + kSplitDelay) return Waiting::kYes;
+    if (latest < arrival[port]) return Waiting::kNo;
+    return Waiting::kMaybe;
+  }
+
+  // Each port's lost count is kept as a range. A grant to a port that cannot be promoted must find
+  // no waiting port of a higher class and none that is surely promoted, and it shows that every
+  // waiting port is below the promotion count.
+  void check_promotion(Harness& h, int round) {
+    uint64_t settled = round_start_ + kFullAfter;
+    size_t start = kFullQueue + size_t(std::count_if(acts_.begin(), acts_.end(),
+                                                     [settled](uint64_t c) { return c < settled; }));
+    if (columns_.size() != acts_.size() || order_.size() <= start) {
+      h.error("round %d: %zu ACT and %zu column commands, no grant of a full queue to check", round, acts_.size(),
+              columns_.size());
+      return;
+    }
+
+    std::vector<size_t> total(kNumPorts, 0), granted(kNumPorts, 0);
+    int rank[kNumPorts] = {};
+    uint64_t arrival[kNumPorts];
+    std::fill(arrival, arrival + kNumPorts, UINT64_MAX);
+    for (const auto& [row, beat] : beats_) {
+      total[beat.port]++;
+      rank[beat.port] = beat.rank;
+      arrival[beat.port] = std::min(arrival[beat.port], beat.ar);
+    }
+
+    // Ranges at the first checked grant
+    int low[kNumPorts] = {}, high[kNumPorts] = {};
+    long last_grant[kNumPorts] = {-1, -1, -1, -1};
+    for (size_t k = 0; k < start; k++) {
+      int port = beats_[order_[k]].port;
+      granted[port]++;
+      last_grant[port] = long(k);
+    }
+    for (int p = 0; p < kNumPorts; p++) high[p] = int(std::min<long>(kGrantWithin - 1, long(start) - last_grant[p] - 1));
+
+    size_t class_checked = 0, promoted_grants = 0, violations = 0;
+    std::string grants;
+    for (size_t k = start; k < order_.size(); k++) {
+      int granted_port = beats_[order_[k]].port;
+      grants += char('0' + rank[granted_port]);
+      Waiting state[kNumPorts];
+      for (int p = 0; p < kNumPorts; p++) state[p] = waiting_at(k, p, granted, total, arrival);
+
+      // Class order among ports that are not promoted
+      if (high[granted_port] < kPromoteAt) {
+        bool lower_waiting = false;
+        for (int p = 0; p < kNumPorts; p++) {
+          if (p == granted_port) continue;
+          if (state[p] == Waiting::kYes && rank[p] > rank[granted_port] && violations++ < 4) {
+            h.error("round %d: grant %zu went to port %d (class %d, %d to %d lost cycles) while port %d of class %d "
+                    "waited", round, k, granted_port, rank[granted_port], low[granted_port], high[granted_port], p,
+                    rank[p]);
+          }
+          if (state[p] == Waiting::kYes && low[p] >= kPromoteAt && violations++ < 4) {
+            h.error("round %d: grant %zu went to port %d, which is not promoted, while port %d waited with %d lost "
+                    "cycles", round, k, granted_port, p, low[p]);
+          }
+          if (state[p] == Waiting::kYes && rank[p] < rank[granted_port]) lower_waiting = true;
+          high[p] = std::min(high[p], kPromoteAt - 1);
+        }
+        class_checked += lower_waiting;
+      } else if (low[granted_port] >= kPromoteAt) {
+        promoted_grants++;
+      }
+
+      // Lost cycles of this granting cycle
+      for (int p = 0; p < kNumPorts; p++) {
+        if (p == granted_port) {
+          low[p] = high[p] = 0;
+        } else if (state[p] == Waiting::kYes) {
+          low[p]++;
+          high[p]++;
+          if (low[p] == kGrantWithin && violations++ < 4) {
+            h.error("round %d: port %d (class %d) waited %d granting cycles without a grant, up to grant %zu", round,
+                    p, rank[p], low[p], k);
+          }
+        } else if (state[p] == Waiting::kMaybe) {
+          low[p] = 0;
+          high[p]++;
+        } else {
+          low[p] = high[p] = 0;
+        }
+      }
+      granted[granted_port]++;
+    }
+
+    h.note("round %d: classes in grant order from grant %zu: %s", round, start, grants.c_str());
+    h.note("round %d: %zu grants checked against a waiting lower class, %zu grants to surely promoted ports", round,
+           class_checked, promoted_grants);
+    expect(h, violations == 0, "round %d: %zu grants broke the age promotion rule", round, violations);
+    expect(h, class_checked >= 12, "round %d: only %zu grants met a waiting port of a lower class", round,
+           class_checked);
+    expect(h, promoted_grants >= 3, "round %d: only %zu grants went to surely promoted ports", round, promoted_grants);
   }
 
   // Grants of the full queue while every port still has beats waiting
@@ -329,12 +423,13 @@ class ArbiterClassOrder : public CheckedTest {
     }
     for (int p = 0; p < kNumPorts; p++) {
       double expected = double(window) * weight[p] / total_weight;
-      h.note("weights: port %d weight %u, %zu of %zu grants (expected %.1f), %zu after the window", p, weight[p],
-             count[p], window, expected, later[p]);
+      const char* direction = write_ ? "write" : "read";
+      h.note("%s weights: port %d weight %u, %zu of %zu grants (expected %.1f), %zu after the window", direction, p,
+             weight[p], count[p], window, expected, later[p]);
       expect(h, std::abs(double(count[p]) - expected) <= weight[p] + 2.0,
-             "port %d with weight %u took %zu of %zu grants of a full queue, expected %.1f", p, weight[p], count[p],
-             window, expected);
-      expect(h, later[p] > 0, "port %d ran out of beats inside the weight window", p);
+             "%s port %d with weight %u took %zu of %zu grants of a full queue, expected %.1f", direction, p,
+             weight[p], count[p], window, expected);
+      expect(h, later[p] > 0, "%s port %d ran out of beats inside the weight window", direction, p);
     }
   }
 
@@ -355,6 +450,9 @@ class ArbiterClassOrder : public CheckedTest {
       order_.push_back(command.row);
       acts_.push_back(command.cycle);
     }
+    if ((command.op == DramOp::kRd || command.op == DramOp::kWr) && columns_.size() < acts_.size()) {
+      columns_.push_back(command.cycle);
+    }
   }
 
   AddressMap map_ = AddressMap::defaults();
@@ -364,6 +462,8 @@ class ArbiterClassOrder : public CheckedTest {
   std::map<int, Beat> beats_;      // by row
   std::vector<int> order_;         // rows in ACT order
   std::vector<uint64_t> acts_;
+  std::vector<uint64_t> columns_;
+  uint64_t round_start_ = 0;
   uint64_t budget() const override { return 400000; }
 };
 SBM_REGISTER_TEST("arb_class_order", ArbiterClassOrder);
@@ -1253,7 +1353,7 @@ class SrRequestEdges : public CheckedTest {
     shape.pool = pool;
     shape.max_len = 3;
     for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 4, p, shape));
-    for (int round = 0; round < 6; round++) {
+    for (int round = 0; round < 7; round++) {
       cycles(h, 1000 + draw.below(1000));
       uint64_t entries = sre_count_;
       uint64_t exits = srx_count_;
@@ -1297,6 +1397,180 @@ class SrRequestEdges : public CheckedTest {
   uint64_t budget() const override { return 200000; }
 };
 SBM_REGISTER_TEST("sr_request_edges", SrRequestEdges);
+
+// EVENTS IN THE CYCLE OF A COUNTER CLEAR
+// Every counted event lands a fixed number of cycles before its command shows on the DFI, and a
+// clear drops what was counted before and in its own cycle. That number is not given, so the test
+// keeps every offset that explains the counts after one clear and requires one offset to explain
+// every clear of the run, for the ACT, hit and busy counters alike.
+class CountersClearCycle : public CheckedTest {
+  static constexpr int kMaxOffset = 32;
+
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    init(h);
+    h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeAdaptive, 8));
+    std::vector<uint32_t> pool;
+    for (int i = 0; i < 96; i++) {
+      uint32_t base = block_address(draw.below(uint64_t(1) << 25));
+      for (int col = 0; col < 4; col++) pool.push_back(column_address(base, int(draw.below(kNumCols))));
+    }
+    MixShape shape;
+    shape.pool = pool;
+    shape.max_len = 1;
+
+    std::set<int> common;
+    for (int offset = 0; offset <= kMaxOffset; offset++) common.insert(offset);
+    for (int round = 0; round < 8; round++) {
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 32 + uint64_t(round), p, shape));
+      cycles(h, 200 + draw.below(400));
+      h.apb_write_ok(reg::kCtrl, reg::kCtrlCntClear);
+      uint64_t clear = h.cycle() - 1;
+      cycles(h, 100 + draw.below(800));
+      traffic_.stop();
+      settle(h, 20000, "traffic after a clear");
+      cycles(h, 200);
+
+      uint64_t counted[3] = {0, 0, 0};
+      for (int pc = 0; pc < kNumPc; pc++) {
+        for (int bank = 0; bank < kNumBanks; bank++) {
+          counted[0] += h.apb_read(reg::kCntAct + 64 * uint32_t(pc) + 4 * uint32_t(bank));
+          counted[1] += h.apb_read(reg::kCntHit + 64 * uint32_t(pc) + 4 * uint32_t(bank));
+        }
+        counted[2] += h.apb_read(reg::kCntBusy + 16 * uint32_t(pc));
+      }
+
+      static const char* const kNames[3] = {"CNT_ACT", "CNT_HIT", "CNT_BUSY"};
+      for (int kind = 0; kind < 3; kind++) {
+        std::set<int> fits;
+        for (int offset = 0; offset <= kMaxOffset; offset++) {
+          if (events_after(kind, clear + 1 + uint64_t(offset)) == counted[kind]) fits.insert(offset);
+        }
+        h.note("round %d: %s sums to %llu, %zu events on the DFI from the clear on, offsets that fit: %s", round,
+               kNames[kind], (unsigned long long)counted[kind], size_t(events_after(kind, clear)),
+               describe(fits).c_str());
+        expect(h, !fits.empty(), "round %d: no offset up to %d cycles explains %s after a clear", round, kMaxOffset,
+               kNames[kind]);
+        std::set<int> kept;
+        std::set_intersection(common.begin(), common.end(), fits.begin(), fits.end(),
+                              std::inserter(kept, kept.begin()));
+        common = kept;
+      }
+      expect(h, events_after(0, clear) > 0 && events_after(1, clear) > 0, "round %d: no ACT or no hit after the clear",
+             round);
+    }
+    h.note("offsets that explain every clear: %s", describe(common).c_str());
+    expect(h, !common.empty(), "no single offset explains the counters after every clear");
+  }
+
+  // Events whose command shows on the DFI at or after the cycle
+  uint64_t events_after(int kind, uint64_t cycle) const {
+    const std::vector<uint64_t>& list = events_[kind];
+    return uint64_t(list.end() - std::lower_bound(list.begin(), list.end(), cycle));
+  }
+
+  static std::string describe(const std::set<int>& offsets) {
+    std::string text;
+    for (int offset : offsets) text += (text.empty() ? "" : " ") + std::to_string(offset);
+    return text.empty() ? "none" : text;
+  }
+
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (command.pc < 0) return;
+    if (command.op == DramOp::kAct) {
+      events_[0].push_back(command.cycle);
+      opened_[command.pc][command.bank] = true;
+    }
+    if (command.op == DramOp::kRd || command.op == DramOp::kWr) {
+      if (!opened_[command.pc][command.bank]) events_[1].push_back(command.cycle);
+      opened_[command.pc][command.bank] = false;
+      events_[2].push_back(command.cycle);
+      events_[2].push_back(command.cycle);
+    }
+  }
+
+  std::vector<uint64_t> events_[3];   // ACT, hit, busy phase
+  bool opened_[kNumPc][kNumBanks] = {};
+  uint64_t budget() const override { return 300000; }
+};
+SBM_REGISTER_TEST("counters_clear_cycle", CountersClearCycle);
+
+// NO POWER-DOWN WHILE SELF-REFRESH IS REQUESTED
+// SR_REQ is written around the moment the idle count would place PDE, sometimes after it, and
+// under traffic, and held for a while in self-refresh. A PDE already on its way may still show in
+// the first cycles after the write. From then until SR_REQ is cleared no PDE may come.
+class PdBlockedBySrRequest : public CheckedTest {
+  static constexpr uint64_t kSelfRefreshBound = 3000;
+  static constexpr uint64_t kCommandDelay = 4;
+
+  void start(Harness& h) override {
+    h.add_listener(&log_);
+    CheckedTest::start(h);
+  }
+
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    init(h);
+    std::vector<uint32_t> pool;
+    for (int i = 0; i < 48; i++) pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
+    MixShape shape;
+    shape.pool = pool;
+    shape.count = 20;
+    int before_pde = 0, in_power_down = 0;
+    for (int round = 0; round < 9; round++) {
+      uint32_t idle = uint32_t(8 + draw.below(120));
+      h.apb_write_ok(reg::kPower, reg::power(true, idle));
+      for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 16 + uint64_t(round), p, shape));
+      bool loaded = round % 3 == 2;
+      if (loaded) {
+        cycles(h, 50 + draw.below(200));
+      } else {
+        settle(h, 20000, "burst");
+        cycles(h, idle + draw.below(120));
+      }
+
+      size_t entries = log_.pde.size();
+      size_t self_refreshes = sre_.size();
+      bool powered_down = !log_.pde.empty() && (log_.pdx.empty() || log_.pdx.back() < log_.pde.back());
+      h.apb_write_ok(reg::kCtrl, reg::kCtrlSrReq);
+      uint64_t requested = h.cycle() - 1;
+      for (uint64_t i = 0; i < kSelfRefreshBound && sre_.size() == self_refreshes; i++) cycles(h, 1);
+      expect(h, sre_.size() > self_refreshes && sre_.back() <= requested + kSelfRefreshBound,
+             "round %d: no SRE within %llu cycles of SR_REQ", round, (unsigned long long)kSelfRefreshBound);
+      cycles(h, idle + 200 + draw.below(800));
+      h.apb_write_ok(reg::kCtrl, 0);
+      uint64_t cleared = h.cycle() - 1;
+
+      size_t inside = 0;
+      for (size_t i = entries; i < log_.pde.size(); i++) {
+        inside += log_.pde[i] > requested + kCommandDelay && log_.pde[i] <= cleared;
+      }
+      expect(h, inside == 0, "round %d: %zu PDE while SR_REQ was set (PD_IDLE %u)", round, inside, idle);
+      if (!loaded) (powered_down ? in_power_down : before_pde)++;
+      h.note("round %d: PD_IDLE %u, SR_REQ %s, SRE %llu cycles after it", round, idle,
+             loaded ? "under traffic" : powered_down ? "in power-down" : "while idle",
+             (unsigned long long)(sre_.size() > self_refreshes ? sre_.back() - requested : 0));
+      for (uint64_t i = 0; i < 2000 && srx_.size() < sre_.size(); i++) cycles(h, 1);
+      settle(h, 20000, "traffic after self-refresh");
+      expect(h, srx_.size() == sre_.size(), "round %d: %zu SRE and %zu SRX", round, sre_.size(), srx_.size());
+    }
+    h.note("SR_REQ written %d times before a PDE of the idle channel and %d times in power-down", before_pde,
+           in_power_down);
+  }
+
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (command.op == DramOp::kSre) sre_.push_back(command.cycle);
+    if (command.op == DramOp::kSrx) srx_.push_back(command.cycle);
+  }
+
+  ActivityLog log_;
+  std::vector<uint64_t> sre_;
+  std::vector<uint64_t> srx_;
+  uint64_t budget() const override { return 300000; }
+};
+SBM_REGISTER_TEST("pd_blocked_by_sr_request", PdBlockedBySrRequest);
 
 }  // namespace
 }  // namespace sbm
