@@ -845,8 +845,8 @@ The sequence after a start (CTRL.INIT_START or ``init_auto_start``) is:
 3. ``dfi_cke`` rises, and the controller waits tXS.
 4. The table runs from entry 0. An entry places its command for every pseudo-channel in PC_MASK in one
    cycle (PC0 at phase 0, PC1 at phase 2), and the next entry follows at least WAIT_CK CK later. A
-   NOP entry places nothing and only waits. The table stops after the entry with LAST set, or after
-   entry 15.
+   NOP entry places nothing and only waits, and so does an entry with an empty PC_MASK. The table
+   stops after the entry with LAST set, or after entry 15.
 5. After the last wait, STATUS.INIT_DONE is set, refresh starts with zero debt and the AXI ports open.
 
 The controller does not check the table against the timing registers. A table that breaks a DRAM rule
