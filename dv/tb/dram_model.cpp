@@ -799,15 +799,19 @@ bool DramModel::init_command(uint64_t cycle, const DfiOut& out) {
   return true;
 }
 
-// Skips NOP entries, adding their waits, and starts the refresh schedule after the LAST entry.
+// Skips the entries that place nothing (NOP or an empty PC_MASK), adding their waits, and starts
+// the refresh schedule after the LAST entry.
 void DramModel::advance_init_table() {
-  while (init_entry_ < kInitEntries && init_table_[init_entry_].command == kRowNop) {
+  auto places_nothing = [this](int entry) {
+    return init_table_[entry].command == kRowNop || (init_table_[entry].pc_mask & 3) == 0;
+  };
+  while (init_entry_ < kInitEntries && places_nothing(init_entry_)) {
     init_anchor_ += init_table_[init_entry_].wait_ck;
     schedule_anchor_ += init_table_[init_entry_].wait_ck;
     if (init_table_[init_entry_].last) break;
     init_entry_++;
   }
-  if (init_entry_ >= kInitEntries || init_table_[init_entry_].command == kRowNop) {
+  if (init_entry_ >= kInitEntries || places_nothing(init_entry_)) {
     init_entry_ = kInitEntries;
     start_schedule(schedule_anchor_);
   }
