@@ -4,7 +4,10 @@
 #include <memory>
 #include <set>
 #include <string>
+#include <vector>
 
+#include "Vsbm_top.h"
+#include "signal.h"
 #include "traffic.h"
 
 namespace sbm {
@@ -993,6 +996,222 @@ class InitTableNoLast : public CheckedTest {
   }
 };
 SBM_REGISTER_TEST("init_table_no_last", InitTableNoLast);
+
+// INIT TABLE WITH EMPTY PSEUDO-CHANNEL MASKS
+// PREA, REFAB and MRS entries with PC_MASK 0 sit between ordinary entries, two of them back to
+// back, and the LAST entry is one of them. Such an entry places nothing and only waits. The DFI is
+// read in every cycle of the table, and each placed entry must come no earlier than the waits of
+// every entry since the one placed before it. Accesses offered before INIT_START must not be taken
+// before the last wait ends.
+class InitEmptyMask : public CheckedTest {
+  struct Placed {
+    int entry;
+    uint64_t wait_after;   // CK from this entry to the next placed one, or to the end of the table
+  };
+
+  static bool places(const InitEntry& e) { return e.command != kRowNop && (e.pc_mask & 3) != 0; }
+
+  static const char* command_name(unsigned code) {
+    switch (code) {
+      case kRowNop: return "NOP";
+      case kRowAct: return "ACT";
+      case kRowPre: return "PRE";
+      case kRowPrea: return "PREA";
+      case kRowRefPb: return "REFPB";
+      case kRowRefAb: return "REFAB";
+      case kRowMrs: return "MRS";
+      default: return "a power command";
+    }
+  }
+
+  void run(Harness& h) override {
+    Draw draw(h.seed());
+    int entry = 0;
+    auto set = [this, &entry](uint8_t command, uint8_t pc_mask, uint8_t bank, uint16_t addr, uint16_t wait_ck) {
+      table_[entry].command = command;
+      table_[entry].pc_mask = pc_mask;
+      table_[entry].bank = bank;
+      table_[entry].addr = addr;
+      table_[entry].wait_ck = wait_ck;
+      entry++;
+    };
+    auto gap = [&draw] { return uint16_t(8 + draw.below(300)); };
+    auto mode = [&draw] { return uint8_t(draw.below(16)); };
+    auto opcode = [&draw] { return uint16_t(draw.below(0x8000)); };
+
+    // Waits of empty entries are drawn and need not be whole cycles, and one of them is zero
+    set(kRowNop, 3, 0, 0, 16);
+    set(kRowPrea, 3, 0, 0, 20);
+    set(kRowRefAb, 0, 0, 0, gap());
+    set(kRowMrs, 3, mode(), opcode(), 12);
+    set(kRowPrea, 0, 0, 0, gap());
+    set(kRowMrs, 1, mode(), opcode(), uint16_t(12 + draw.below(8)));
+    set(kRowMrs, 0, mode(), opcode(), gap());
+    set(kRowRefAb, 0, 0, 0, gap());
+    set(kRowMrs, 3, mode(), opcode(), 16);
+    set(kRowRefAb, 3, 0, 0, 504);
+    set(kRowMrs, 0, mode(), opcode(), gap());
+    set(kRowRefAb, 3, 0, 0, 504);
+    set(kRowPrea, 0, 0, 0, uint16_t(64 + draw.below(200)));
+    table_[entry - 1].last = true;
+    set(kRowMrs, 3, mode(), opcode(), 12);
+    const int empty[5] = {2, 4, 6, 7, 10};
+    table_[empty[draw.below(5)]].wait_ck = 0;
+    h.program_init_table(table_);
+
+    // Expected placements and the waits between them
+    lead_ = 0;
+    for (int index = 0; index < kInitEntries; index++) {
+      const InitEntry& e = table_[index];
+      if (places(e)) {
+        placed_.push_back({index, e.wait_ck});
+      } else if (placed_.empty()) {
+        lead_ += e.wait_ck;
+      } else {
+        placed_.back().wait_after += e.wait_ck;
+      }
+      if (e.last) break;
+    }
+
+    // Accesses waiting at every port from before the start
+    std::vector<uint32_t> pool;
+    for (int i = 0; i < 16; i++) pool.push_back(block_address(draw.below(uint64_t(1) << 25)));
+    for (int p = 0; p < kNumPorts; p++) {
+      h.axi(p).write_block(uint8_t(p), pool[draw.below(pool.size())], draw.block());
+      h.axi(p).read_incr(uint8_t(p + 8), pool[draw.below(pool.size())], 1);
+    }
+
+    h.start_init();
+    uint64_t limit = h.cycle() + 20000;
+    for (;;) {
+      if (next_ == placed_.size() && h.cycle() + 2 >= done_cycle()) break;
+      if (h.cycle() >= limit) {
+        h.error("init entry %d not placed within 20,000 cycles of INIT_START",
+                next_ < placed_.size() ? placed_[next_].entry : -1);
+        throw TestAbort{"initialization did not complete"};
+      }
+      sample_dfi(h);
+      cycles(h, 1);
+    }
+    watching_ = true;
+
+    // STATUS read in the cycle before the last wait ends
+    if (h.cycle() + 2 == done_cycle()) {
+      uint32_t status = 0;
+      bool error = h.apb_read(reg::kStatus, status);
+      expect(h, !error && status == reg::kStatusInitStarted,
+             "STATUS reads 0x%x in cycle %llu, before the last wait ends at CK %llu", status,
+             (unsigned long long)(h.cycle() - 1), (unsigned long long)end_ck_);
+    }
+    if (!h.wait_init_done()) throw TestAbort{"initialization did not complete"};
+    expect(h, h.dram().init_table_done(), "the DRAM model did not see the whole table");
+    uint32_t status = 0;
+    bool error = h.apb_read(reg::kStatus, status);
+    expect(h, !error && status == (reg::kStatusInitStarted | reg::kStatusInitDone), "STATUS reads 0x%x after init",
+           status);
+    h.note("table of %zu placed entries ended at CK %llu, first AXI handshake in cycle %llu", placed_.size(),
+           (unsigned long long)end_ck_, (unsigned long long)first_handshake_);
+
+    MixShape shape;
+    shape.pool = pool;
+    shape.count = 100;
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() * 8 + 3, p, shape));
+  }
+
+  // The first cycle with a CK at or past the end of the last wait
+  uint64_t done_cycle() const { return end_ck_ / 4; }
+
+  void sample_dfi(Harness& h) {
+    Vsbm_top& top = h.top();
+    uint64_t cycle = h.cycle();
+    if (top.dfi_cke && !cke_seen_) {
+      cke_seen_ = true;
+      earliest_ck_ = 4 * cycle + h.timing().xs + lead_;
+    }
+    unsigned command[kNumPhases];
+    bool any = false;
+    for (int phase = 0; phase < kNumPhases; phase++) {
+      command[phase] = unsigned(get_field(top.dfi_row_cmd, 4u * unsigned(phase), 4));
+      any |= command[phase] != kRowNop;
+      if (get_field(top.dfi_col_cmd, 2u * unsigned(phase), 2) != kColNop) {
+        h.error("column command at phase %d during the init table", phase);
+      }
+    }
+    if (!any) return;
+
+    if (next_ >= placed_.size()) {
+      for (int phase = 0; phase < kNumPhases; phase++) {
+        if (command[phase] == kRowNop) continue;
+        h.error("%s at phase %d after the last placed init entry", command_name(command[phase]), phase);
+      }
+      return;
+    }
+    if (!cke_seen_) {
+      h.error("init command before dfi_cke rose");
+      earliest_ck_ = 0;
+    }
+
+    const Placed& step = placed_[next_];
+    const InitEntry& e = table_[step.entry];
+    for (int phase = 0; phase < kNumPhases; phase++) {
+      bool slot = (phase == 0 && (e.pc_mask & 1)) || (phase == 2 && (e.pc_mask & 2));
+      unsigned want = slot ? e.command : unsigned(kRowNop);
+      if (command[phase] != want) {
+        h.error("init entry %d expects %s at phase %d, the DFI carries %s", step.entry, command_name(want), phase,
+                command_name(command[phase]));
+        continue;
+      }
+      if (!slot || e.command != kRowMrs) continue;
+      unsigned bank = unsigned(get_field(top.dfi_row_bank, 4u * unsigned(phase), 4));
+      unsigned addr = unsigned(get_field(top.dfi_row_addr, 15u * unsigned(phase), 15));
+      if (bank != e.bank || addr != e.addr) {
+        h.error("init entry %d expects MR%u opcode 0x%04x at phase %d, the DFI carries MR%u opcode 0x%04x", step.entry,
+                unsigned(e.bank), unsigned(e.addr), phase, bank, addr);
+      }
+    }
+
+    uint64_t first_ck = 4 * cycle + ((e.pc_mask & 1) ? 0 : 2);
+    if (first_ck < earliest_ck_) {
+      h.error("init entry %d at CK %llu, %llu CK early for the waits since the entry placed before it", step.entry,
+              (unsigned long long)first_ck, (unsigned long long)(earliest_ck_ - first_ck));
+    }
+    earliest_ck_ = first_ck + step.wait_after;
+    end_ck_ = earliest_ck_;
+    next_++;
+  }
+
+  // Past the cycles read at the DFI, nothing may come before the last wait ends, and no MRS at all
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (!watching_) return;
+    if (command.cycle < done_cycle() || command.op == DramOp::kMrs) {
+      harness().error("%s on PC%d after the last placed init entry, the table ends at CK %llu",
+                      dram_op_name(command.op), command.pc, (unsigned long long)end_ck_);
+    }
+  }
+
+  void on_aw(uint64_t cycle, int, const AxiWriteBurst&) override { handshake(cycle); }
+  void on_w(uint64_t cycle, int, const AxiWriteBurst&, int) override { handshake(cycle); }
+  void on_ar(uint64_t cycle, int, const AxiReadBurst&) override { handshake(cycle); }
+  void handshake(uint64_t cycle) {
+    if (first_handshake_ == ~uint64_t(0) && (next_ < placed_.size() || cycle < done_cycle())) {
+      harness().error("AXI transfer accepted in cycle %llu, before the last init wait ends at CK %llu",
+                      (unsigned long long)cycle, (unsigned long long)end_ck_);
+    }
+    first_handshake_ = std::min(first_handshake_, cycle);
+  }
+
+  InitTable table_{};
+  std::vector<Placed> placed_;
+  uint64_t lead_ = 0;             // CK of the entries before the first placed one
+  size_t next_ = 0;               // next placed entry expected on the DFI
+  bool cke_seen_ = false;
+  uint64_t earliest_ck_ = 0;
+  uint64_t end_ck_ = 0;
+  bool watching_ = false;
+  uint64_t first_handshake_ = ~uint64_t(0);
+};
+SBM_REGISTER_TEST("init_empty_mask", InitEmptyMask);
 
 // WRITE BATCH WATERMARKS
 // Ports 2 and 3 keep 64 reads queued on one bank of PC0, so a read is always eligible and the idle
