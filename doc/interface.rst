@@ -790,7 +790,7 @@ The refresh debt of a pseudo-channel is the number of intervals elapsed since th
 minus the number of refreshes issued since then. The schedule starts with zero debt at T0, which is:
 
 - after initialization, the CK of the last init command on the DFI plus the WAIT_CK of its table entry
-  and of every NOP entry up to the LAST entry,
+  and of every NOP or empty-mask entry up to the LAST entry,
 - after self-refresh, the CK of SRX plus tXS.
 
 The first interval ends at T0 + I (T0 + tREFI in all-bank mode). The controller starts its own count
