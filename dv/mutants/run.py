@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import threading
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -19,6 +20,13 @@ MAX_WAIVED = 2
 BUILD_TIMEOUT_S = 0  # raised by --build-timeout on a loaded machine
 CORES = len(os.sched_getaffinity(0))
 TOP_BUILD = threading.Lock()  # one top harness build at a time
+COPIES = None  # folder of every copy, set from --build
+
+# The copies are built through the compiler cache without a precompiled header. A cached header
+# would name the files of the copy that made it, which may be gone or hold another fault. Without
+# one, no compile reads a file of another copy, and a cached object is found only for the same
+# preprocessed source and flags. The syntax check stands in for the header's build rule.
+NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-fsyntax-only"
 
 
 # COPIES
@@ -100,9 +108,42 @@ def load_runner(tree, jobs):
     return runner
 
 
-def run_test(tree, test_name, jobs, reference=None):
+def without_pch(command):
+    """The build command with the precompiled header left out of its make call."""
+    command = list(command)
+    for index, word in enumerate(command):
+        if word == "-MAKEFLAGS" and index + 1 < len(command):
+            command[index + 1] = f"{command[index + 1]} {NO_PCH}".strip()
+            return command
+        if word.startswith("TB_MAKEFLAGS="):
+            command[index] = f"{word} {NO_PCH}"
+            return command
+    return command + [f"TB_MAKEFLAGS={NO_PCH}"] if command[:1] == ["make"] else command
+
+
+def foreign_paths(tree, folder):
+    """Build outputs of a copy that name a path of another copy, as a check on the cache."""
+    others = str(COPIES or tree.parent).encode() + b"/"
+    own = str(tree).encode() + b"/"
+    found = []
+    for path in folder.rglob("*"):
+        if path.suffix not in (".o", ".d", ".a") or not path.is_file():
+            continue
+        data = path.read_bytes()
+        start = data.find(others)
+        while start != -1:
+            if not data.startswith(own, start):
+                found.append(path.name)
+                break
+            start = data.find(others, start + 1)
+    return found
+
+
+def run_test(tree, test_name, jobs, reference=None, times=None):
     """Outcome per seed: {seed: 'pass' | 'fail' | 'timeout'}, or a string for a failed build.
-    Against a reference, only the seeds that passed there run, up to the first that fails."""
+    Against a reference, only the seeds that passed there run, up to the first that fails.
+    Seconds of the build and of each seed go into times, where given."""
+    times = {} if times is None else times
     runner = load_runner(tree, jobs)
     unit, unit_builds = runner.unit_tests([])
     top, top_builds = runner.top_tests([], jobs)
@@ -116,22 +157,31 @@ def run_test(tree, test_name, jobs, reference=None):
     (runner.BUILD / key).parent.mkdir(parents=True, exist_ok=True)
     limit = runner.TOP_BUILD_TIMEOUT_S if key == "top" else runner.UNIT_BUILD_TIMEOUT_S
     limit = max(limit, BUILD_TIMEOUT_S)
-    command = builds[key]
+    command = without_pch(builds[key])
+    start = time.monotonic()
     if key == "top":
         # The top harness of a faulty copy gets the low optimisation of the unit testbenches.
-        command = command + [f"TB_MAKEFLAGS={runner.UNIT_OPT}"]
+        command = [f"{word} {runner.UNIT_OPT} {runner.UNIT_CACHE}".strip()
+                   if word.startswith("TB_MAKEFLAGS=") else word for word in command]
         with TOP_BUILD:
             status, output = runner.run_logged(command, runner.build_log(key), limit)
     else:
         status, output = runner.run_logged(command, runner.build_log(key), limit)
+    times["build"] = time.monotonic() - start
     if status != 0:
         return "timeout" if "timeout after" in output else "build-error"
+    leaks = foreign_paths(tree, runner.BUILD / key)
+    if leaks:
+        print(f"{tree.name}: {' '.join(leaks[:4])} name another copy", flush=True)
+        return "build-error"
     seeds = {}
     for test in tests:
         if reference is not None and reference.get(test.seed) != "pass":
             continue
         log = runner.LOGS / f"{test.name.replace('/', '_')}.{test.seed}.log"
+        start = time.monotonic()
         status, output = runner.run_logged(test.command, log, test.timeout)
+        times[test.seed] = time.monotonic() - start
         if status == -1 and "timeout after" in output:
             seeds[test.seed] = "timeout"
         else:
@@ -148,7 +198,9 @@ def baseline(build, test_name, jobs, revision):
         return json.loads(cache.read_text())
     tree = build / "baseline" / test_name.replace("/", "_")
     make_tree(tree, revision)
-    seeds = run_test(tree, test_name, jobs)
+    times = {}
+    seeds = run_test(tree, test_name, jobs, times=times)
+    print(f"baseline {test_name:22} took {seconds(times)}", flush=True)
     shutil.rmtree(tree, ignore_errors=True)
     cache.parent.mkdir(parents=True, exist_ok=True)
     cache.write_text(json.dumps(seeds))
@@ -169,7 +221,13 @@ def judge(reference, seeds):
     return "survived"
 
 
-def run_row(row, build, jobs, keep, revision, reference):
+def seconds(times):
+    """Build and seed times as text."""
+    return ", ".join(f"{'build' if name == 'build' else 'seed ' + name} {value:.1f} s"
+                     for name, value in times.items())
+
+
+def run_row(row, build, jobs, keep, revision, reference, times):
     tree = build / row["id"]
     make_tree(tree, revision)
     placed = apply(row, tree)
@@ -178,7 +236,7 @@ def run_row(row, build, jobs, keep, revision, reference):
         return "line-gone"
     if placed != row["file"]:
         print(f"{row['id']} line moved to {placed}", flush=True)
-    seeds = run_test(tree, row["test"], jobs, reference)
+    seeds = run_test(tree, row["test"], jobs, reference, times)
     if not keep:
         shutil.rmtree(tree, ignore_errors=True)
     return seeds
@@ -203,11 +261,14 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
     parser.add_argument("--build-timeout", type=int, default=0, help="seconds a build may take")
+    parser.add_argument("--test", help="run the selected rows against this test instead of "
+                        "their own, to time another test (never recorded)")
     args = parser.parse_args()
 
-    global BUILD_TIMEOUT_S
+    global BUILD_TIMEOUT_S, COPIES
     BUILD_TIMEOUT_S = args.build_timeout
     build = (ROOT / args.build).resolve()
+    COPIES = build
     ci_units = set()
     if CI_UNITS.exists():
         ci_units = {line.split("#", 1)[0].strip() for line in CI_UNITS.read_text().splitlines()}
@@ -231,38 +292,58 @@ def main():
                                        capture_output=True, text=True, check=True).stdout.strip()
     else:
         shutil.rmtree(build / "baseline" / "tree", ignore_errors=True)
-    # No compiler cache for the copies. A precompiled header found in the cache names the files
-    # of the copy that made it, and that copy may be gone or hold another fault.
-    os.environ["CCACHE_DISABLE"] = "1"
+    if args.test:
+        if args.record:
+            print("mutants: --test and --record exclude each other")
+            return 1
+        for row in selected:
+            row["test"] = args.test
 
-    # BASELINES
+    # Paths under the folder of the copies are hashed relative to the build folder, so that each
+    # copy finds the objects of the reference build that its fault leaves unchanged.
+    os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
+    os.environ["CCACHE_BASEDIR"] = str(build)
+    os.environ["CCACHE_SLOPPINESS"] = "include_file_mtime,include_file_ctime,time_macros"
+    runner = load_runner(ROOT, args.jobs)
+    cache_start = runner.cache_counts()
+
+    # BASELINES AND MUTANTS
+    # The rows of a test start as soon as its baseline is known, so no core waits for the slowest
+    # baseline.
     references = {}
-    test_names = sorted({row["test"] for row in selected})
+    times = {row["id"]: {} for row in selected}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        outcomes = pool.map(lambda name: baseline(build, name, args.jobs, args.revision),
-                            test_names)
-        for test_name, seeds in zip(test_names, outcomes):
-            references[test_name] = seeds
-            print(f"baseline {test_name:22} {seeds}", flush=True)
-
-    # MUTANTS
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        futures = {pool.submit(run_row, row, build, args.jobs, args.keep, args.revision,
-                               references[row["test"]]): row
-                   for row in selected}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            seeds = future.result()
-            row["status"] = judge(references[row["test"]], seeds)
-            detail = "" if isinstance(seeds, str) else " ".join(
-                f"{seed}:{outcome}" for seed, outcome in sorted(seeds.items()))
-            print(f"{row['id']} {row['unit']:12} {row['test']:18} {row['status']:11} {detail}",
-                  flush=True)
+        pending = {pool.submit(baseline, build, name, args.jobs, args.revision): name
+                   for name in sorted({row["test"] for row in selected})}
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                item = pending.pop(future)
+                if isinstance(item, str):
+                    references[item] = future.result()
+                    print(f"baseline {item:22} {references[item]}", flush=True)
+                    for row in selected:
+                        if row["test"] == item:
+                            pending[pool.submit(run_row, row, build, args.jobs, args.keep,
+                                                args.revision, references[item],
+                                                times[row["id"]])] = row
+                    continue
+                row = item
+                seeds = future.result()
+                row["status"] = judge(references[row["test"]], seeds)
+                detail = "" if isinstance(seeds, str) else " ".join(
+                    f"{seed}:{outcome}" for seed, outcome in sorted(seeds.items()))
+                print(f"{row['id']} {row['unit']:12} {row['test']:18} {row['status']:11} "
+                      f"{detail} ({seconds(times[row['id']])})", flush=True)
 
     # SUMMARY
     failed = [row for row in selected if not accepted(row)]
     for row in failed:
         print(f"mutants: {row['id']} {row['status']} ({row['file']}: {row['old']})")
+    if cache_start:
+        hits, misses = (now - then for now, then in zip(runner.cache_counts(), cache_start))
+        print(f"mutants: compiler cache {hits} hits, {misses} misses")
     if args.record:
         write_table(rows)
     killed = sum(row["status"] == "killed" for row in selected)
