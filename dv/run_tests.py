@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import json
 import os
 import re
@@ -8,6 +7,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -24,7 +24,7 @@ TOP_BUILD_TIMEOUT_S = 2400
 UNIT_RUN_TIMEOUT_S = 120
 TOP_RUN_TIMEOUT_S = 300
 CORES = len(os.sched_getaffinity(0))
-VERILATOR_JOBS = "2"
+VERILATOR_JOBS = "1"  # a unit build runs beside other jobs, and one file takes most of its time
 TIMES = LOGS / "times.json"
 
 # Unit testbenches run for seconds, so their C++ is built with little optimisation to save build
@@ -314,65 +314,93 @@ def main():
             if test.build_key == "top":
                 test.command.append(f"+cover_file={stem}.cover")
 
-    # BUILDS
+    # BUILDS AND RUNS
+    # Each core takes the next job as it comes free: the builds, the top harness first because it
+    # takes longest, and then the tests of finished builds, longest first by the times of the last
+    # run. Tests so start while the other builds go on, and no core waits for the slowest build.
     build_failure = {}
+    keys = sorted({t.build_key for t in tests}, key=lambda k: (k != "top", k))
+    for key in keys:
+        if builds[key] is None:
+            build_failure[key] = "no build description (files.f or tb.mk) found"
+    times = json.loads(TIMES.read_text()) if TIMES.exists() else {}
+    order = sorted(tests, key=lambda t: -times.get(t.label, TOP_RUN_TIMEOUT_S))
+    waiting = [k for k in keys if builds[k] is not None]
+    building = set()
+    ready = [t for t in order if t.build_key in build_failure]
+    state = threading.Condition()
+    counts = {"passed": 0, "failed": 0, "known": 0}
 
     def build(key):
         start = time.monotonic()
         (BUILD / key).parent.mkdir(parents=True, exist_ok=True)
         timeout = TOP_BUILD_TIMEOUT_S if key == "top" else UNIT_BUILD_TIMEOUT_S
         status, _ = run_logged(builds[key], build_log(key), timeout)
-        return key, status, time.monotonic() - start
-
-    # The top build goes first because it takes longest, and it uses every core on its own.
-    # Unit builds take two cores each, alongside it.
-    keys = sorted({t.build_key for t in tests}, key=lambda k: (k != "top", k))
-    for key in keys:
-        if builds[key] is None:
-            build_failure[key] = "no build description (files.f or tb.mk) found"
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        for key, status, seconds in pool.map(build, [k for k in keys if builds[k] is not None]):
+        seconds = time.monotonic() - start
+        with state:
             print(f"build {key}: {'ok' if status == 0 else 'FAILED'} ({seconds:.1f} s)")
             if status != 0:
                 build_failure[key] = "build failed"
                 print_tail(build_log(key))
             sys.stdout.flush()
-    if cache_start:
-        hits, misses = (now - then for now, then in zip(cache_counts(), cache_start))
-        print(f"compiler cache: {hits} hits, {misses} misses")
+            building.discard(key)
+            ready.extend(t for t in order if t.build_key == key)
+            ready.sort(key=order.index)
+            state.notify_all()
 
-    # RUNS
     def run(test):
         log = LOGS / f"{test.name.replace('/', '_')}.{test.seed}.log"
         start = time.monotonic()
         if test.build_key in build_failure:
-            return test, build_failure[test.build_key], build_log(test.build_key), 0.0
-        status, output = run_logged(test.command, log, test.timeout)
-        return test, judge(test, status, output), log, time.monotonic() - start
+            reason, log, seconds = build_failure[test.build_key], build_log(test.build_key), 0.0
+        else:
+            status, output = run_logged(test.command, log, test.timeout)
+            reason, seconds = judge(test, status, output), time.monotonic() - start
+        with state:
+            report(test, reason, log, seconds)
 
-    # Longest first, by the times of the last run, so that no long test starts at the end.
-    times = json.loads(TIMES.read_text()) if TIMES.exists() else {}
-    order = sorted(tests, key=lambda t: -times.get(t.label, TOP_RUN_TIMEOUT_S))
-    passed = failed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for test, reason, log, seconds in (f.result() for f in concurrent.futures.as_completed(
-                [pool.submit(run, t) for t in order])):
+    def report(test, reason, log, seconds):
+        if test.build_key not in build_failure:
+            times[test.label] = round(seconds, 1)
+        issue = known_reason(known, test)
+        if reason is None:
+            counts["passed"] += 1
+            note = "  (listed as a known issue, now passes)" if issue else ""
+            print(f"PASS   {test.label:40s} {seconds:6.1f} s{note}")
+        elif issue:
+            counts["known"] += 1
+            print(f"KNOWN  {test.label:40s} {reason}: {issue}")
+        else:
+            counts["failed"] += 1
+            print(f"FAIL   {test.label:40s} {reason}, log {log.relative_to(ROOT)}")
             if test.build_key not in build_failure:
-                times[test.label] = round(seconds, 1)
-            issue = known_reason(known, test)
-            if reason is None:
-                passed += 1
-                note = "  (listed as a known issue, now passes)" if issue else ""
-                print(f"PASS   {test.label:40s} {seconds:6.1f} s{note}")
-            elif issue:
-                known_failed += 1
-                print(f"KNOWN  {test.label:40s} {reason}: {issue}")
-            else:
-                failed += 1
-                print(f"FAIL   {test.label:40s} {reason}, log {log.relative_to(ROOT)}")
-                if test.build_key not in build_failure:
-                    print_tail(log)
-            sys.stdout.flush()
+                print_tail(log)
+        sys.stdout.flush()
+
+    def worker():
+        while True:
+            with state:
+                while not waiting and not ready and building:
+                    state.wait()
+                if waiting:
+                    key = waiting.pop(0)
+                    building.add(key)
+                    job = (build, key)
+                elif ready:
+                    job = (run, ready.pop(0))
+                else:
+                    return
+            job[0](job[1])
+
+    workers = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    if cache_start:
+        hits, misses = (now - then for now, then in zip(cache_counts(), cache_start))
+        print(f"compiler cache: {hits} hits, {misses} misses")
+    passed, failed, known_failed = counts["passed"], counts["failed"], counts["known"]
     TIMES.parent.mkdir(parents=True, exist_ok=True)
     TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
