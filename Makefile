@@ -65,11 +65,12 @@ model:
 	bash model/run.sh $(BUILD)/model
 
 # PROOFS
-# The checkers that restate the proven properties then run in the simulator, and both steps
-# run even when the first one fails.
+# The checkers that restate the proven properties run in the simulator while the proofs run, and
+# each step is judged on its own exit status.
 formal:
-	status=0; bash formal/run.sh $(BUILD)/formal || status=1; \
-	$(SIM_ASSERT_CMD) || status=1; exit $$status
+	status=0; bash formal/run.sh $(BUILD)/formal & proofs=$$!; \
+	$(SIM_ASSERT_CMD) || status=1; \
+	wait $$proofs || status=1; exit $$status
 
 # PLANTED FAULTS
 mutants:
