@@ -5,6 +5,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -19,9 +20,11 @@ KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 BUILD = ROOT / "build"
 LOGS = BUILD / "logs"
 
-UNIT_BUILD_TIMEOUT_S = 900
+# Wall-clock limits against a hung build or run. Builds and runs share the cores, so a unit gets
+# the limits of the top level.
+UNIT_BUILD_TIMEOUT_S = 2400
 TOP_BUILD_TIMEOUT_S = 2400
-UNIT_RUN_TIMEOUT_S = 120
+UNIT_RUN_TIMEOUT_S = 300
 TOP_RUN_TIMEOUT_S = 300
 CORES = len(os.sched_getaffinity(0))
 VERILATOR_JOBS = "1"  # a unit build runs beside other jobs, and one file takes most of its time
@@ -103,22 +106,25 @@ def known_reason(known, test):
 def run_logged(command, log_path, timeout):
     """Run a command from the repository root; return (exit status, output)."""
     log_path.parent.mkdir(parents=True, exist_ok=True)
+    # The command gets a process group of its own, so that a time-out also stops the compilers
+    # and simulators that it started.
     try:
-        done = subprocess.run(
+        with subprocess.Popen(
             command,
             cwd=ROOT,
             stdout=subprocess.PIPE,
             stderr=subprocess.STDOUT,
             text=True,
             errors="replace",
-            timeout=timeout,
-        )
-        status, output = done.returncode, done.stdout
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        status, output = -1, output + f"\ntimeout after {timeout} s\n"
+            process_group=0,
+        ) as process:
+            try:
+                output, _ = process.communicate(timeout=timeout)
+                status = process.returncode
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                output, _ = process.communicate()
+                status, output = -1, (output or "") + f"\ntimeout after {timeout} s\n"
     except OSError as error:
         status, output = -1, f"cannot run {command[0]}: {error}\n"
     log_path.write_text(" ".join(shlex.quote(c) for c in command) + "\n" + output)
