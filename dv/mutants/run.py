@@ -324,10 +324,16 @@ def main():
                     references[item] = future.result()
                     print(f"baseline {item:22} {references[item]}", flush=True)
                     for row in selected:
-                        if row["test"] == item:
-                            pending[pool.submit(run_row, row, build, args.jobs, args.keep,
-                                                args.revision, references[item],
-                                                times[row["id"]])] = row
+                        if row["test"] != item:
+                            continue
+                        if isinstance(references[item], str):
+                            row["status"] = judge(references[item], None)
+                            print(f"{row['id']} {row['unit']:12} {row['test']:18} {row['status']}",
+                                  flush=True)
+                            continue
+                        pending[pool.submit(run_row, row, build, args.jobs, args.keep,
+                                            args.revision, references[item],
+                                            times[row["id"]])] = row
                     continue
                 row = item
                 seeds = future.result()
