@@ -103,11 +103,43 @@ def known_reason(known, test):
     return known.get((test.name, test.seed), known.get(test.name))
 
 
+def stop_tree(pid):
+    """Stop a process and every process below it. Each is frozen first, so none can start
+    another before it is killed."""
+    stopped = set()
+    while True:
+        below = {}
+        for entry in Path("/proc").iterdir():
+            if not entry.name.isdigit():
+                continue
+            try:
+                parent = int((entry / "stat").read_text().rsplit(")", 1)[1].split()[1])
+            except (OSError, ValueError, IndexError):
+                continue
+            below.setdefault(parent, []).append(int(entry.name))
+        tree, todo = set(), [pid]
+        while todo:
+            current = todo.pop()
+            tree.add(current)
+            todo += below.get(current, [])
+        if tree <= stopped:
+            break
+        for current in tree - stopped:
+            try:
+                os.kill(current, signal.SIGSTOP)
+            except OSError:
+                pass
+        stopped |= tree
+    for current in stopped:
+        try:
+            os.kill(current, signal.SIGKILL)
+        except OSError:
+            pass
+
+
 def run_logged(command, log_path, timeout):
     """Run a command from the repository root; return (exit status, output)."""
     log_path.parent.mkdir(parents=True, exist_ok=True)
-    # The command gets a process group of its own, so that a time-out also stops the compilers
-    # and simulators that it started.
     try:
         with subprocess.Popen(
             command,
@@ -116,13 +148,13 @@ def run_logged(command, log_path, timeout):
             stderr=subprocess.STDOUT,
             text=True,
             errors="replace",
-            process_group=0,
         ) as process:
             try:
                 output, _ = process.communicate(timeout=timeout)
                 status = process.returncode
             except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
+                # A time-out also stops the compilers and simulators that the command started.
+                stop_tree(process.pid)
                 output, _ = process.communicate()
                 status, output = -1, (output or "") + f"\ntimeout after {timeout} s\n"
     except OSError as error:
