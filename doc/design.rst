@@ -166,6 +166,11 @@ so two columns per cycle stay sustainable. The extra stage adds one cycle to eve
 a column to a bank opened by the previous cycle's ACT can come no earlier than two cycles after it,
 which costs a cycle only where tRCD is 6 CK or less.
 
+The scheduler and its column search take the depth of the queue views (``DEPTH``) as a parameter,
+so the scheduler can be laid out at 32 entries. It defaults to 64. The write-data delay and phase
+of the command pipeline are registered from the write latency, which locks at init, so the write
+latency does not reach the search through the write-buffer busy flags.
+
 Read return
 -----------
 
