@@ -1,50 +1,53 @@
 // Oldest-first column search of one pseudo-channel, two picks per cycle in different bank groups.
 module sbm_sched_col_pick
   import sbm_pkg::*;
-(
-    input  logic                                        dir_write,
-    input  logic                                        two_columns_ok,
+#(
+    parameter  int unsigned DEPTH = QUEUE_DEPTH,   // entries of each queue
+    localparam int unsigned IDX_W = $clog2(DEPTH)
+) (
+    input  logic                                      dir_write,
+    input  logic                                      two_columns_ok,
     /* verilator lint_off UNUSEDSIGNAL */  // arbitration fields only
-    input  q_view_t    [QUEUE_DEPTH-1:0]                rq_view,
-    input  q_view_t    [QUEUE_DEPTH-1:0]                wq_view,
+    input  q_view_t    [    DEPTH-1:0]                rq_view,
+    input  q_view_t    [    DEPTH-1:0]                wq_view,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [QUEUE_DEPTH-1:0]                rq_taken,             // issue registers
-    input  logic       [QUEUE_DEPTH-1:0]                wq_taken,
-    input  logic       [  NUM_BANKS-1:0][COL_SLOTS-1:0] bank_rd_ok,
-    input  logic       [  NUM_BANKS-1:0][COL_SLOTS-1:0] bank_wr_ok,
-    input  logic       [QUEUE_DEPTH-1:0]                policy_blocked,
-    input  logic       [QUEUE_DEPTH-1:0]                policy_near_blocked,
-    input  bank_mask_t                                  issue_hit_bank,
-    input  bank_mask_t                                  ref_col_block,
-    input  bank_mask_t                                  policy_ap_bank,
-    input  bank_mask_t                                  policy_ap_switch,
-    input  logic                                        col_block_all,
-    input  logic       [  COL_SLOTS-1:0]                wbuf_busy,
-    input  logic                                        tag_ok1,
-    input  logic                                        tag_ok2,
-    input  logic                                        fwd_ok1,
-    input  logic                                        fwd_ok2,
-    input  logic                                        end_now,              // before any pick
-    input  logic                                        end_one,              // after one pick
-    input  logic                                        end_two,              // after two picks
-    input  logic                                        last_write,
-    output logic       [  COL_SLOTS-1:0]                slot_valid,
-    output logic       [  COL_SLOTS-1:0][   QIDX_W-1:0] slot_ptr,
-    output logic       [  COL_SLOTS-1:0]                slot_fwd,
-    output logic       [  COL_SLOTS-1:0][   PORT_W-1:0] slot_port,
-    output bank_t      [  COL_SLOTS-1:0]                slot_bank,
-    output col_t       [  COL_SLOTS-1:0]                slot_col,
-    output logic       [  COL_SLOTS-1:0]                slot_ap,
-    output logic       [            1:0]                pick_count
+    input  logic       [    DEPTH-1:0]                rq_taken,             // issue registers
+    input  logic       [    DEPTH-1:0]                wq_taken,
+    input  logic       [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_rd_ok,
+    input  logic       [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_wr_ok,
+    input  logic       [    DEPTH-1:0]                policy_blocked,
+    input  logic       [    DEPTH-1:0]                policy_near_blocked,
+    input  bank_mask_t                                issue_hit_bank,
+    input  bank_mask_t                                ref_col_block,
+    input  bank_mask_t                                policy_ap_bank,
+    input  bank_mask_t                                policy_ap_switch,
+    input  logic                                      col_block_all,
+    input  logic       [COL_SLOTS-1:0]                wbuf_busy,
+    input  logic                                      tag_ok1,
+    input  logic                                      tag_ok2,
+    input  logic                                      fwd_ok1,
+    input  logic                                      fwd_ok2,
+    input  logic                                      end_now,              // before any pick
+    input  logic                                      end_one,              // after one pick
+    input  logic                                      end_two,              // after two picks
+    input  logic                                      last_write,
+    output logic       [COL_SLOTS-1:0]                slot_valid,
+    output logic       [COL_SLOTS-1:0][   QIDX_W-1:0] slot_ptr,
+    output logic       [COL_SLOTS-1:0]                slot_fwd,
+    output logic       [COL_SLOTS-1:0][   PORT_W-1:0] slot_port,
+    output bank_t      [COL_SLOTS-1:0]                slot_bank,
+    output col_t       [COL_SLOTS-1:0]                slot_col,
+    output logic       [COL_SLOTS-1:0]                slot_ap,
+    output logic       [          1:0]                pick_count
 );
 
   localparam int unsigned CELLS = NUM_BG * NUM_PORTS;
 
   // Log-depth prefix OR, so that no priority chain ripples across a queue
-  function automatic logic [QUEUE_DEPTH-1:0] lowest_one(input logic [QUEUE_DEPTH-1:0] bits);
-    logic [QUEUE_DEPTH-1:0] below;
+  function automatic logic [DEPTH-1:0] lowest_one(input logic [DEPTH-1:0] bits);
+    logic [DEPTH-1:0] below;
     below = bits;
-    for (int unsigned step = 1; step < QUEUE_DEPTH; step = step * 2) begin
+    for (int unsigned step = 1; step < DEPTH; step = step * 2) begin
       below = below | (below << step);
     end
     return bits & ~(below << 1);
@@ -53,14 +56,14 @@ module sbm_sched_col_pick
   // COLUMN ELIGIBILITY
   // The bank group of every search cell is fixed, so the bank readiness of an entry is selected
   // among the four banks of a group, per group, rather than among all sixteen.
-  q_view_t [QUEUE_DEPTH-1:0] cur_view;
-  logic    [QUEUE_DEPTH-1:0] cur_fwd;
-  logic    [QUEUE_DEPTH-1:0] base_ok;  // ready, not held, and a hit or a forward with credit
+  q_view_t [DEPTH-1:0] cur_view;
+  logic    [DEPTH-1:0] cur_fwd;
+  logic    [DEPTH-1:0] base_ok;  // ready, not held, and a hit or a forward with credit
 
   assign cur_view = dir_write ? wq_view : rq_view;
 
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       cur_fwd[i] = !dir_write && rq_view[i].fwd;
       if (dir_write) begin
         base_ok[i] = wq_view[i].valid && wq_view[i].ready && !wq_taken[i] && wq_view[i].hit;
@@ -71,12 +74,12 @@ module sbm_sched_col_pick
     end
   end
 
-  logic [NUM_BG-1:0][QUEUE_DEPTH-1:0][COL_SLOTS-1:0] group_slot_ok;
-  logic [NUM_BG-1:0][QUEUE_DEPTH-1:0]                group_elig;
+  logic [NUM_BG-1:0][DEPTH-1:0][COL_SLOTS-1:0] group_slot_ok;
+  logic [NUM_BG-1:0][DEPTH-1:0]                group_elig;
 
   always_comb begin
     for (int g = 0; g < NUM_BG; g++) begin
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         logic [COL_SLOTS-1:0] rd_ok;
         logic [COL_SLOTS-1:0] wr_ok;
         logic                 rd_in;
@@ -95,10 +98,10 @@ module sbm_sched_col_pick
   // BLOCKED CANDIDATES
   // An entry one bypass below the limit is blocked while a hit to its bank waits in the issue
   // registers, because that hit's increment reaches the view only in the next cycle.
-  logic [QUEUE_DEPTH-1:0] blocked;
+  logic [DEPTH-1:0] blocked;
 
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       blocked[i] = policy_blocked[i] || (!cur_fwd[i] && (ref_col_block[cur_view[i].bank] ||
           (policy_near_blocked[i] && issue_hit_bank[cur_view[i].bank])));
     end
@@ -111,7 +114,7 @@ module sbm_sched_col_pick
   // candidates.
   // Fields a cell carries to the pick
   typedef struct packed {
-    logic [QIDX_W-1:0]    idx;
+    logic [IDX_W-1:0]     idx;
     logic [QIDX_W-1:0]    ptr;
     logic [COL_SLOTS-1:0] slot_ok;
     logic                 fwd;
@@ -127,10 +130,10 @@ module sbm_sched_col_pick
 
   // Write cells are per bank because a blocked candidate empties its cell for the cycle. With
   // cells per port, a younger write of another port could then pass an older write to its block.
-  logic [QUEUE_DEPTH-1:0][PORT_W-1:0] cell_key;
+  logic [DEPTH-1:0][PORT_W-1:0] cell_key;
 
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       cell_key[i] = dir_write ? PORT_W'(cur_view[i].bank[BA_W-1:0]) : cur_view[i].port;
     end
   end
@@ -139,19 +142,19 @@ module sbm_sched_col_pick
     localparam int unsigned Group = c / NUM_PORTS;
     localparam int unsigned Key = c % NUM_PORTS;
 
-    logic [QUEUE_DEPTH-1:0] member;
-    logic [QUEUE_DEPTH-1:0] first;
+    logic [DEPTH-1:0] member;
+    logic [DEPTH-1:0] first;
 
     always_comb begin
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         member[i] = group_elig[Group][i] && cell_key[i] == PORT_W'(Key);
       end
       first   = lowest_one(member);
 
       cand[c] = '0;
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         if (first[i]) begin
-          cand[c].idx     = cand[c].idx | QIDX_W'(i);
+          cand[c].idx     = cand[c].idx | IDX_W'(i);
           cand[c].ptr     = cand[c].ptr | cur_view[i].ptr;
           cand[c].slot_ok = cand[c].slot_ok | group_slot_ok[Group][i];
           cand[c].fwd     = cand[c].fwd | cur_fwd[i];

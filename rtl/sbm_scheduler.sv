@@ -2,14 +2,16 @@
 module sbm_scheduler
   import sbm_pkg::*;
 #(
-    parameter int unsigned PC_ID = 0
+    parameter  int unsigned PC_ID = 0,
+    parameter  int unsigned DEPTH = QUEUE_DEPTH,   // entries of each queue
+    localparam int unsigned IDX_W = $clog2(DEPTH)
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // batching fields and the timing set only
     input  cfg_t                                             cfg,
-    input  q_view_t       [ QUEUE_DEPTH-1:0]                 rq_view,
-    input  q_view_t       [ QUEUE_DEPTH-1:0]                 wq_view,
+    input  q_view_t       [       DEPTH-1:0]                 rq_view,
+    input  q_view_t       [       DEPTH-1:0]                 wq_view,
     input  q_issue_t      [   COL_SLOTS-1:0]                 rq_issue,
     input  q_issue_t      [   COL_SLOTS-1:0]                 wq_issue,
     input  wr_insert_t    [INSERT_LANES-1:0]                 wr_insert,
@@ -29,8 +31,8 @@ module sbm_scheduler
     input  logic                                             timing_all_closed,
     input  bank_mask_t                                       refresh_urgent,
     output logic                                             sched_idle,
-    input  logic          [ QUEUE_DEPTH-1:0]                 policy_blocked,
-    input  logic          [ QUEUE_DEPTH-1:0]                 policy_near_blocked,
+    input  logic          [       DEPTH-1:0]                 policy_blocked,
+    input  logic          [       DEPTH-1:0]                 policy_near_blocked,
     input  bank_mask_t                                       policy_ap_bank,
     input  bank_mask_t                                       policy_ap_switch,
     input  bank_mask_t                                       policy_pre_want,
@@ -170,11 +172,11 @@ module sbm_scheduler
 
   // ENTRIES IN THE ISSUE REGISTERS
   // Their issued marks reach the views one cycle later, so they are left out by pointer.
-  logic [QUEUE_DEPTH-1:0] rq_taken;
-  logic [QUEUE_DEPTH-1:0] wq_taken;
+  logic [DEPTH-1:0] rq_taken;
+  logic [DEPTH-1:0] wq_taken;
 
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       rq_taken[i] = 1'b0;
       wq_taken[i] = 1'b0;
       for (int s = 0; s < COL_SLOTS; s++) begin
@@ -406,29 +408,29 @@ module sbm_scheduler
   // write. Timing, hits and credits do not matter here, so a read held back only by tWTR or an
   // ACT still keeps the read direction. The counters hold the issued columns, and the issue
   // registers are added here.
-  batch_kind_e                   kind_q;
-  logic        [   QCOUNT_W-1:0] rd_batch_q;  // reads since the read batch began, saturating
-  logic        [   QCOUNT_W-1:0] wr_batch_q;  // writes in this write batch, saturating
-  logic        [   QCOUNT_W-1:0] pending_wr_q;  // unissued writes in the queue
-  logic        [QUEUE_DEPTH-1:0] awaited_q;  // write tags that reads wait on
-  logic        [QUEUE_DEPTH-1:0] issue_tags;
-  logic                          raw_any;
-  logic                          rd_queued;
-  logic                          rd_ready_any;
-  count_t                        reads_done;
-  count_t                        writes_done;
-  count_t                        writes_left;
+  batch_kind_e                kind_q;
+  logic        [QCOUNT_W-1:0] rd_batch_q;  // reads since the read batch began, saturating
+  logic        [QCOUNT_W-1:0] wr_batch_q;  // writes in this write batch, saturating
+  logic        [QCOUNT_W-1:0] pending_wr_q;  // unissued writes in the queue
+  logic        [   DEPTH-1:0] awaited_q;  // write tags that reads wait on
+  logic        [   DEPTH-1:0] issue_tags;
+  logic                       raw_any;
+  logic                       rd_queued;
+  logic                       rd_ready_any;
+  count_t                     reads_done;
+  count_t                     writes_done;
+  count_t                     writes_left;
 
   always_comb begin
     issue_tags = '0;
     for (int s = 0; s < COL_SLOTS; s++) begin
-      if (issue_write[s]) issue_tags[col_issue_q[s].ptr] = 1'b1;
+      if (issue_write[s]) issue_tags[col_issue_q[s].ptr[IDX_W-1:0]] = 1'b1;
     end
   end
 
-  logic [QUEUE_DEPTH-1:0] rd_ready;
+  logic [DEPTH-1:0] rd_ready;
 
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_rd_ready
+  for (genvar i = 0; i < DEPTH; i++) begin : g_rd_ready
     assign rd_ready[i] = rq_view[i].valid && rq_view[i].ready && !rq_taken[i];
   end
 
@@ -499,7 +501,9 @@ module sbm_scheduler
   logic  [COL_SLOTS-1:0]             slot_ap;
   logic  [          1:0]             pick_count;
 
-  sbm_sched_col_pick u_col_pick (
+  sbm_sched_col_pick #(
+      .DEPTH(DEPTH)
+  ) u_col_pick (
       .dir_write          (dir_write_q),
       .two_columns_ok     (gap_ok_q.two_columns),
       .rq_view            (rq_view),
@@ -570,15 +574,15 @@ module sbm_scheduler
   end
 
   // ROW SEARCH
-  q_view_t    [QUEUE_DEPTH-1:0] cur_view;
-  logic       [QUEUE_DEPTH-1:0] cur_taken;
-  logic       [QUEUE_DEPTH-1:0] act_elig;
-  logic       [QUEUE_DEPTH-1:0] act_below;
-  logic       [QUEUE_DEPTH-1:0] act_first;
-  row_cmd_t                     act_cmd;
-  logic                         act_valid;
-  bank_mask_t                   act_bank_ok;
-  bank_mask_t                   pre_cand;
+  q_view_t    [DEPTH-1:0] cur_view;
+  logic       [DEPTH-1:0] cur_taken;
+  logic       [DEPTH-1:0] act_elig;
+  logic       [DEPTH-1:0] act_below;
+  logic       [DEPTH-1:0] act_first;
+  row_cmd_t               act_cmd;
+  logic                   act_valid;
+  bank_mask_t             act_bank_ok;
+  bank_mask_t             pre_cand;
 
   assign cur_view  = dir_write_q ? wq_view : rq_view;
   assign cur_taken = dir_write_q ? wq_taken : rq_taken;
@@ -588,18 +592,18 @@ module sbm_scheduler
   end
 
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       act_elig[i] = cur_view[i].valid && cur_view[i].ready && !cur_taken[i] &&
           !cur_view[i].hit && !(cur_view[i].fwd && !dir_write_q) && act_bank_ok[cur_view[i].bank];
     end
     act_below = act_elig;
-    for (int step = 1; step < QUEUE_DEPTH; step = step * 2) begin
+    for (int step = 1; step < DEPTH; step = step * 2) begin
       act_below = act_below | (act_below << step);
     end
     act_first = act_elig & ~(act_below << 1);
     act_valid = (|act_elig) && !pwr_pc_ctrl.hold && !pwr_pc_ctrl.close_all && !ref_all_pending;
     act_cmd   = '{cmd: ROW_ACT, bank: '0, row: '0};
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       if (act_first[i]) begin
         act_cmd.bank = act_cmd.bank | cur_view[i].bank;
         act_cmd.row  = act_cmd.row | cur_view[i].row;
@@ -672,12 +676,12 @@ module sbm_scheduler
   // A read that waits on a write sets the write's tag, and the write's issue clears it. A tag
   // issued in the read's own insert cycle is never set. The wait comes from the read queue's own
   // insert decision, because a full match also waits while an older read of its block is queued.
-  logic [QUEUE_DEPTH-1:0] awaited_d;
+  logic [DEPTH-1:0] awaited_d;
 
   always_comb begin
     awaited_d = awaited_q;
     for (int l = 0; l < INSERT_LANES; l++) begin
-      if (rq_raw_wait[l].valid) awaited_d[rq_raw_wait[l].tag] = 1'b1;
+      if (rq_raw_wait[l].valid) awaited_d[rq_raw_wait[l].tag[IDX_W-1:0]] = 1'b1;
     end
     awaited_d = awaited_d & ~issue_tags;
   end

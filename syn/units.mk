@@ -18,6 +18,10 @@ PNR_PARAMS_port_arb_write := PAYLOAD_W=318 IS_WRITE=1
 PNR_MODULE_write_queue := sbm_write_queue
 PNR_PARAMS_write_queue := DEPTH=32 SLOTS=64
 
+# The scheduler with views of 32 entries, about 23,000 cells. At the full depth of 64 it is about
+# 43,000.
+PNR_PARAMS_sbm_scheduler := DEPTH=32
+
 # The DFI mux registers about 2,300 port bits with no logic in between, so hold repair adds
 # more buffers than the unit has cells. It gets a sparser floorplan, because at the shared
 # utilization the rows filled before hold was met.

@@ -5,39 +5,40 @@ module sbm_scheduler_chk
   import sbm_pkg::*;
 #(
     parameter int unsigned PC_ID = 0,
+    parameter int unsigned DEPTH = QUEUE_DEPTH,
     parameter int unsigned WDATA_DELAY_MAX = 16
 ) (
     /* verilator lint_off UNUSEDSIGNAL */  // a checker reads only the fields it checks
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input cfg_t                                       cfg,
-    input q_view_t      [QUEUE_DEPTH-1:0]             rq_view,
-    input q_view_t      [QUEUE_DEPTH-1:0]             wq_view,
-    input bank_ready_t  [  NUM_BANKS-1:0]             timing_bank_ready,
-    input col_issue_t   [  COL_SLOTS-1:0]             col_issue_d,        // this cycle's search
-    input row_cmd_t                                   row_issue_d,
-    input col_issue_t   [  COL_SLOTS-1:0]             col_issue_q,        // the issue registers
-    input row_cmd_t                                   row_issue_q,
-    input bank_mask_t   [  COL_SLOTS-1:0]             col_bank_q,
-    input logic         [  COL_SLOTS-1:0][NUM_BG-1:0] col_group_q,
-    input bank_mask_t                                 row_settle_q,
-    input pwr_pc_ctrl_t                               pwr_pc_ctrl,
-    input logic         [   CREDIT_W-1:0]             tag_credit_q,
-    input logic         [   CREDIT_W-1:0]             fwd_credit_q,
-    input logic         [  COL_SLOTS-1:0]             fire_write,
-    input logic                                       col_s1_fwd0,
-    input logic                                       col_s1_fwd1,
-    input logic                                       dir_write_q,
-    input logic         [   QCOUNT_W-1:0]             rq_count
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input cfg_t                                     cfg,
+    input q_view_t      [    DEPTH-1:0]             rq_view,
+    input q_view_t      [    DEPTH-1:0]             wq_view,
+    input bank_ready_t  [NUM_BANKS-1:0]             timing_bank_ready,
+    input col_issue_t   [COL_SLOTS-1:0]             col_issue_d,        // this cycle's search
+    input row_cmd_t                                 row_issue_d,
+    input col_issue_t   [COL_SLOTS-1:0]             col_issue_q,        // the issue registers
+    input row_cmd_t                                 row_issue_q,
+    input bank_mask_t   [COL_SLOTS-1:0]             col_bank_q,
+    input logic         [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q,
+    input bank_mask_t                               row_settle_q,
+    input pwr_pc_ctrl_t                             pwr_pc_ctrl,
+    input logic         [ CREDIT_W-1:0]             tag_credit_q,
+    input logic         [ CREDIT_W-1:0]             fwd_credit_q,
+    input logic         [COL_SLOTS-1:0]             fire_write,
+    input logic                                     col_s1_fwd0,
+    input logic                                     col_s1_fwd1,
+    input logic                                     dir_write_q,
+    input logic         [ QCOUNT_W-1:0]             rq_count
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ENTRIES IN THE ISSUE REGISTERS
-  logic [QUEUE_DEPTH-1:0] rq_held;
-  logic [QUEUE_DEPTH-1:0] wq_held;
+  logic [DEPTH-1:0] rq_held;
+  logic [DEPTH-1:0] wq_held;
 
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       rq_held[i] = 1'b0;
       wq_held[i] = 1'b0;
       for (int s = 0; s < COL_SLOTS; s++) begin
@@ -77,7 +78,7 @@ module sbm_scheduler_chk
       found_held[s] = 1'b0;
       position[s]   = '0;
       picked[s]     = '0;
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         if (read_pick[s] && rq_view[i].valid && rq_view[i].ptr == col_issue_d[s].ptr) begin
           found[s]      = 1'b1;
           found_held[s] = rq_held[i];
@@ -123,7 +124,7 @@ module sbm_scheduler_chk
   always_comb begin
     for (int s = 0; s < COL_SLOTS; s++) begin
       write_passes_older[s] = 1'b0;
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         if (write_pick[s] && QIDX_W'(i) < position[s] && wq_view[i].valid &&
             !wq_view[i].issued && !wq_held[i] && wq_view[i].bank == picked[s].bank &&
             wq_view[i].row == picked[s].row && wq_view[i].col == picked[s].col) begin
@@ -247,8 +248,8 @@ module sbm_scheduler_chk
   assign reads_now     = batch_reads_q + int'(reads);
   assign writes_now    = batch_writes_q + int'(writes);
 
-  function automatic logic [QUEUE_DEPTH-1:0] rq_view_ready(input q_view_t [QUEUE_DEPTH-1:0] view);
-    for (int i = 0; i < QUEUE_DEPTH; i++) rq_view_ready[i] = view[i].valid && view[i].ready;
+  function automatic logic [DEPTH-1:0] rq_view_ready(input q_view_t [DEPTH-1:0] view);
+    for (int i = 0; i < DEPTH; i++) rq_view_ready[i] = view[i].valid && view[i].ready;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -308,6 +309,7 @@ endmodule
 
 bind sbm_scheduler sbm_scheduler_chk #(
     .PC_ID          (PC_ID),
+    .DEPTH          (DEPTH),
     .WDATA_DELAY_MAX(WDATA_DELAY_MAX)
 ) u_sbm_scheduler_chk (
     .clk              (clk),
