@@ -64,17 +64,31 @@ module sbm_sched_issue_pipe
   // WRITE-DATA TIMING
   // A write at slot s reaches the DFI in phase 2s+PC_ID, so its data is due WL CK later. The
   // buffer read is delayed to the cycle before the data leaves, and the phase is fixed per slot.
+  // WL only changes while the DRAM is idle, so the delay and phase are registered. This keeps the
+  // configuration off the write-buffer busy flags, which the column search reads.
   localparam int unsigned DELAY_W = $clog2(WDATA_DELAY_MAX + 1);
 
-  logic [COL_SLOTS-1:0][DELAY_W-1:0] data_delay;
-  logic [COL_SLOTS-1:0][PHASE_W-1:0] data_phase;
+  logic [COL_SLOTS-1:0][DELAY_W-1:0] data_delay_d;
+  logic [COL_SLOTS-1:0][DELAY_W-1:0] data_delay_q;
+  logic [COL_SLOTS-1:0][PHASE_W-1:0] data_phase_d;
+  logic [COL_SLOTS-1:0][PHASE_W-1:0] data_phase_q;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_wdata_timing
     logic [T_W:0] data_ck;
     assign data_ck = (T_W + 1)'(wl) + (T_W + 1)'(2 * s + PC_ID);
-    assign data_delay[s] = (data_ck[T_W:2] > (T_W - 1)'(WDATA_DELAY_MAX)) ?
+    assign data_delay_d[s] = (data_ck[T_W:2] > (T_W - 1)'(WDATA_DELAY_MAX)) ?
         DELAY_W'(WDATA_DELAY_MAX) : DELAY_W'(data_ck[T_W:2]);
-    assign data_phase[s] = data_ck[1:0];
+    assign data_phase_d[s] = data_ck[1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_delay_q <= '0;
+      data_phase_q <= '0;
+    end else begin
+      data_delay_q <= data_delay_d;
+      data_phase_q <= data_phase_d;
+    end
   end
 
   // WRITE-DATA DELAY LINE
@@ -92,11 +106,11 @@ module sbm_sched_issue_pipe
 
     // A forwarded read of this cycle's search takes the port two cycles on, so the port is busy
     // for it when a write fires then from the line, from stage 1 or from the issue registers.
-    assign wbuf_busy[s] = line_valid_q[s][3] || (write_s1 && data_delay[s] == DELAY_W'(2)) ||
-        (write_issue && data_delay[s] == DELAY_W'(1));
+    assign wbuf_busy[s] = line_valid_q[s][3] || (write_s1 && data_delay_q[s] == DELAY_W'(2)) ||
+        (write_issue && data_delay_q[s] == DELAY_W'(1));
 
     always_comb begin
-      if (write_s1 && data_delay[s] == '0) begin
+      if (write_s1 && data_delay_q[s] == '0) begin
         fire_write[s] = 1'b1;
         fire_slot[s]  = wq_issue[s].wbuf_slot;
       end else begin
@@ -115,9 +129,9 @@ module sbm_sched_issue_pipe
           line_slot_q[s][k]  <= line_slot_q[s][k+1];
         end
         line_valid_q[s][WDATA_DELAY_MAX] <= 1'b0;
-        if (write_s1 && data_delay[s] != '0) begin
-          line_valid_q[s][data_delay[s]] <= 1'b1;
-          line_slot_q[s][data_delay[s]]  <= wq_issue[s].wbuf_slot;
+        if (write_s1 && data_delay_q[s] != '0) begin
+          line_valid_q[s][data_delay_q[s]] <= 1'b1;
+          line_slot_q[s][data_delay_q[s]]  <= wq_issue[s].wbuf_slot;
         end
       end
     end
@@ -202,9 +216,9 @@ module sbm_sched_issue_pipe
     spill_d      = '0;
     for (int s = 0; s < COL_SLOTS; s++) begin
       if (data_ready_q[s]) begin
-        pc_wrdata[data_phase[s]] = beat0[s];
-        if (data_phase[s] == PHASE_W'(NUM_PHASES - 1)) spill_d = beat1[s];
-        else pc_wrdata[data_phase[s]+1] = beat1[s];
+        pc_wrdata[data_phase_q[s]] = beat0[s];
+        if (data_phase_q[s] == PHASE_W'(NUM_PHASES - 1)) spill_d = beat1[s];
+        else pc_wrdata[data_phase_q[s]+1] = beat1[s];
       end
     end
   end
