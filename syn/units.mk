@@ -18,7 +18,7 @@ PNR_PARAMS_port_arb_write := PAYLOAD_W=318 IS_WRITE=1
 PNR_MODULE_write_queue := sbm_write_queue
 PNR_PARAMS_write_queue := DEPTH=32 SLOTS=64
 
-# The scheduler with views of 32 entries, about 23,000 cells. At the full depth of 64 it is about
+# The scheduler with views of 32 entries, about 22,000 cells. At the full depth of 64 it is about
 # 43,000.
 PNR_PARAMS_sbm_scheduler := DEPTH=32
 
