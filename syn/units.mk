@@ -1,7 +1,7 @@
 # LAYOUT UNITS
 # Every unit under 40,000 cells after synthesis. The return buffer is laid out as one of its two
-# identical pseudo-channel halves, and the write queue at half its depths. The engine and top
-# level are larger and have no size parameter, so they are timed only by the top-level synthesis.
+# identical pseudo-channel halves, and the write queue and the scheduler at half their depths. The
+# engine and top level are the sum of these units, so they are timed only by the top-level synthesis.
 PNR_UNITS ?= sbm_addr_map sbm_refresh sbm_init_power sbm_dfi_mux sbm_bank_timing sbm_regs \
              port_arb_read port_arb_write sbm_axi_port write_queue sbm_scheduler \
              sbm_read_queue sbm_page_policy sbm_read_return_pc
