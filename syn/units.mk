@@ -1,7 +1,7 @@
 # LAYOUT UNITS
 # Every unit under 40,000 cells after synthesis. The return buffer is laid out as one of its two
-# identical pseudo-channel halves, and the write queue at half its depths. The engine and top
-# level are larger and have no size parameter, so they are timed only by the top-level synthesis.
+# identical pseudo-channel halves, and the write queue and the scheduler at half their depths. The
+# engine and top level are the sum of these units, so they are timed only by the top-level synthesis.
 PNR_UNITS ?= sbm_addr_map sbm_refresh sbm_init_power sbm_dfi_mux sbm_bank_timing sbm_regs \
              port_arb_read port_arb_write sbm_axi_port write_queue sbm_scheduler \
              sbm_read_queue sbm_page_policy sbm_read_return_pc
@@ -17,6 +17,10 @@ PNR_PARAMS_port_arb_write := PAYLOAD_W=318 IS_WRITE=1
 # depths of 64 and 128 it is about 50,000.
 PNR_MODULE_write_queue := sbm_write_queue
 PNR_PARAMS_write_queue := DEPTH=32 SLOTS=64
+
+# The scheduler with views of 32 entries, about 22,000 cells. At the full depth of 64 it is about
+# 43,000.
+PNR_PARAMS_sbm_scheduler := DEPTH=32
 
 # The DFI mux registers about 2,300 port bits with no logic in between, so hold repair adds
 # more buffers than the unit has cells. It gets a sparser floorplan, because at the shared
