@@ -368,6 +368,7 @@ def main():
     ready = [t for t in order if t.build_key in build_failure]
     state = threading.Condition()
     counts = {"passed": 0, "failed": 0, "known": 0}
+    runner_errors = []
 
     def build(key):
         start = time.monotonic()
@@ -428,7 +429,17 @@ def main():
                     job = (run, ready.pop(0))
                 else:
                     return
-            job[0](job[1])
+            try:
+                job[0](job[1])
+            except Exception as error:  # a fault of the runner itself fails the step
+                with state:
+                    runner_errors.append(f"{getattr(job[1], 'label', job[1])}: {error!r}")
+                    if job[0] is build:
+                        build_failure[job[1]] = "runner error"
+                        building.discard(job[1])
+                        ready.extend(t for t in order if t.build_key == job[1])
+                        ready.sort(key=order.index)
+                    state.notify_all()
 
     workers = [threading.Thread(target=worker) for _ in range(jobs)]
     for thread in workers:
@@ -443,6 +454,12 @@ def main():
     TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
     print(f"{passed} passed, {failed} failed, {known_failed} known")
+    unreported = len(tests) - passed - failed - known_failed
+    for error in runner_errors:
+        print(f"runner error: {error}")
+    if unreported or runner_errors:
+        print(f"{unreported} of {len(tests)} tests have no result")
+        return 1
     if build_failure and not passed:
         return 2  # nothing ran: the planted-fault runner counts this as no kill
     return 1 if failed else 0
