@@ -604,7 +604,7 @@ inline void CoverMonitor::on_apb(uint64_t cycle, bool write, uint32_t addr, uint
       if (mode != mode_ && traffic_outstanding()) hit(kModeChangeInTraffic);
       if (mode != mode_) mode_changed_ = cycle;
       mode_ = mode;
-      bypass_limit_ = (data >> 4) & 15;
+      bypass_limit_ = reg::policy_bypass_limit(data);
       break;
     }
     case reg::kWatermark:

@@ -632,7 +632,7 @@ void BypassChecker::on_reset(uint64_t cycle) {
 
 void BypassChecker::on_apb(uint64_t cycle, bool write, uint32_t addr, uint32_t data, bool slverr) {
   if (!write || slverr || (addr & 0xffc) != reg::kPolicy) return;
-  unsigned limit = (data >> 4) & 15;
+  unsigned limit = reg::policy_bypass_limit(data);
   unsigned old = limits_.back().second;
   limits_.push_back({cycle + 1, limit});
   for (auto& victim : victims_) {
