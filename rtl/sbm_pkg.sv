@@ -48,6 +48,7 @@ package sbm_pkg;
   localparam int unsigned DFI_MASK_W = DFI_DATA_W / 8;
 
   localparam int unsigned BYPASS_W = 4;
+  localparam int unsigned HOLD_W = 6;  // POLICY.HOLD, in cycles
   localparam int unsigned T_W = 8;  // most timing registers, in CK
   localparam int unsigned TLONG_W = 10;  // refresh cycle and self-refresh exit times, in CK
   localparam int unsigned TREFI_W = 16;
@@ -56,6 +57,13 @@ package sbm_pkg;
   localparam int unsigned INIT_IDX_W = 4;
   localparam int unsigned INIT_WAIT_W = 16;
   localparam int unsigned COUNTER_W = 32;
+
+  localparam int unsigned ECC_DATA_W = 64;  // one (72,64) codeword per 64 data bits
+  localparam int unsigned ECC_CHECK_W = 8;
+  localparam int unsigned ECC_BLOCK_WORDS = AXI_DATA_W / ECC_DATA_W;
+  localparam int unsigned ECC_PHASE_WORDS = DFI_DATA_W / ECC_DATA_W;
+  localparam int unsigned DFI_ECC_W = ECC_PHASE_WORDS * ECC_CHECK_W;  // check bits per phase
+  localparam int unsigned SCRUB_INTERVAL_W = 24;
 
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
@@ -215,6 +223,16 @@ package sbm_pkg;
   } hit_update_t;
 
   localparam int unsigned HIT_UPDATES = 3;  // one row command and two column slots
+
+  // Page of a beat on its way from a port's splitter to its insert lane, for the page-match lookahead
+  typedef struct packed {
+    logic valid;
+    bank_t bank;  // after the bank hash
+    row_t row;
+  } pend_tag_t;
+
+  localparam int unsigned PORT_PEND_TAGS = 4;  // per port, pseudo-channel and direction
+  localparam int unsigned PEND_TAGS = NUM_PORTS * PORT_PEND_TAGS;  // per pseudo-channel and direction
 
   // Registered column pick of one slot: the command of the issue stage
   typedef struct packed {
@@ -463,6 +481,7 @@ package sbm_pkg;
     addr_map_t map;
     policy_mode_e policy_mode;
     logic [BYPASS_W-1:0] bypass_limit;
+    logic [HOLD_W-1:0] policy_hold;  // cycles a page is held open for a pending beat alone
     logic [QCOUNT_W-1:0] wq_high;
     logic [QCOUNT_W-1:0] wq_low;
     logic [QCOUNT_W-1:0] min_read_batch;
@@ -475,6 +494,8 @@ package sbm_pkg;
     logic pd_enable;
     logic [15:0] pd_idle_cycles;
     logic sr_request;
+    logic ecc_enable;
+    logic [SCRUB_INTERVAL_W-1:0] scrub_interval;  // 0: patrol scrub off
   } cfg_t;
 
   localparam logic [BYPASS_W-1:0] BYPASS_LIMIT_DEFAULT = 4'd8;
