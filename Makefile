@@ -19,7 +19,7 @@ TB_VFLAGS :=
 include tools/tools.mk
 include $(wildcard dv/tb/tb.mk)
 
-.PHONY: all lint test elab model formal mutants coverage synth gate pnr clean
+.PHONY: all lint test regress elab model formal mutants coverage synth gate pnr clean
 
 all: lint test elab
 
@@ -54,6 +54,11 @@ lint-slang-checkers:
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage $(BUILD)/cov --vflags "$(TB_VFLAGS)"
+
+# REGRESSION
+# Every unit seed and the further seeds of dv/tests/regress.txt, without coverage counters.
+regress:
+	$(PYTHON) dv/run_tests.py --regress --jobs $(JOBS) --build $(BUILD)/regress --vflags "$(TB_VFLAGS)"
 
 # ELABORATION
 elab:

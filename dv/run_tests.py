@@ -16,6 +16,7 @@ ROOT = Path(__file__).resolve().parent.parent
 UNIT_DIR = ROOT / "dv" / "unit"
 TB_MAKE = ROOT / "dv" / "tb" / "tb.mk"
 TEST_LIST = ROOT / "dv" / "tests" / "list.txt"
+REGRESS_LIST = ROOT / "dv" / "tests" / "regress.txt"  # further seeds, outside CI
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 BUILD = ROOT / "build"
 LOGS = BUILD / "logs"
@@ -56,7 +57,8 @@ CCACHE_SETTINGS = {
 }
 UNIT_CFLAGS = ["-CFLAGS", "-Xclang -fno-pch-timestamp"] if CCACHE and CLANG else []
 
-# The coverage dump binds to sbm_top, so only the top build gets it.
+# Coverage is counted in the top-level harness alone, which reaches every unit. The unit
+# testbenches build without counters, because the counters more than double their compile time.
 COVERAGE_FLAGS = ["--coverage-line", str(ROOT / "dv/coverage/coverage.vlt")]
 COVERAGE_TOP = [ROOT / "dv/coverage/sbm_coverage_dump.sv", ROOT / "dv/coverage/coverage_dump.cpp"]
 
@@ -163,8 +165,9 @@ def run_logged(command, log_path, timeout):
     return status, output
 
 
-def unit_tests(extra_flags):
-    """One test per unit testbench folder and seed; returns (tests, builds)."""
+def unit_tests(extra_flags, regress=False):
+    """One test per unit testbench folder and seed; returns (tests, builds). Without regress
+    only the first seed of each unit runs."""
     tests, builds = [], {}
     if not UNIT_DIR.is_dir():
         return tests, builds
@@ -198,6 +201,8 @@ def unit_tests(extra_flags):
             else None
         )
         seeds = read_lines(folder / "seeds.txt") or ["1"]
+        if not regress:
+            seeds = seeds[:1]
         for seed in seeds:
             test = Test(
                 key, seed, key, [str(mdir / f"Vtb_{name}"), f"+seed={seed}"], UNIT_RUN_TIMEOUT_S
@@ -209,9 +214,10 @@ def unit_tests(extra_flags):
     return tests, builds
 
 
-def top_tests(extra_flags, jobs=2):
-    """Tests of the top-level list; returns (tests, builds)."""
-    entries = read_lines(TEST_LIST)
+def top_tests(extra_flags, jobs=2, regress=False):
+    """Tests of the top-level list, and of the regression list with regress; returns (tests,
+    builds)."""
+    entries = read_lines(TEST_LIST) + (read_lines(REGRESS_LIST) if regress else [])
     if not entries:
         return [], {}
     key = "top"
@@ -294,6 +300,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=CORES, help="cores to use for builds and runs")
     parser.add_argument("--coverage", metavar="DIR", help="build with coverage, counts into DIR")
     parser.add_argument("--build", metavar="DIR", help="build folder (default build)")
+    parser.add_argument("--regress", action="store_true",
+                        help="also run the further seeds of the units and of the regression list")
     parser.add_argument("--seeds", metavar="FIRST-LAST",
                         help="run each selected top-level test on these seeds instead of the list's")
     args = parser.parse_args()
@@ -315,10 +323,9 @@ def main():
     if args.coverage:
         data = BUILD / "data"
         data.mkdir(parents=True, exist_ok=True)
-        extra_flags = extra_flags + COVERAGE_FLAGS
-        top_flags = extra_flags + [str(path) for path in COVERAGE_TOP]
-    unit, unit_builds = unit_tests(extra_flags)
-    top, top_builds = top_tests(top_flags, jobs)
+        top_flags = extra_flags + COVERAGE_FLAGS + [str(path) for path in COVERAGE_TOP]
+    unit, unit_builds = unit_tests(extra_flags, args.regress)
+    top, top_builds = top_tests(top_flags, jobs, args.regress)
     tests = [t for t in unit + top if args.filter in t.name and args.only in ("", t.name)]
     if args.seeds:
         match = re.fullmatch(r"(\d+)-(\d+)", args.seeds)
@@ -347,9 +354,9 @@ def main():
             for old in [*data.glob("*.dat"), *data.glob("*.cover")]:
                 old.unlink()
         for test in tests:
-            stem = data / f"{test.name.replace('/', '_')}.{test.seed}"
-            test.command.append(f"+verilator+coverage+file+{stem}.dat")
             if test.build_key == "top":
+                stem = data / f"{test.name.replace('/', '_')}.{test.seed}"
+                test.command.append(f"+verilator+coverage+file+{stem}.dat")
                 test.command.append(f"+cover_file={stem}.cover")
 
     # BUILDS AND RUNS
@@ -368,6 +375,7 @@ def main():
     ready = [t for t in order if t.build_key in build_failure]
     state = threading.Condition()
     counts = {"passed": 0, "failed": 0, "known": 0}
+    steps = []  # (seconds, label) of every build and run, for the longest-steps list
     runner_errors = []
 
     def build(key):
@@ -377,6 +385,7 @@ def main():
         status, _ = run_logged(builds[key], build_log(key), timeout)
         seconds = time.monotonic() - start
         with state:
+            steps.append((seconds, f"build {key}"))
             print(f"build {key}: {'ok' if status == 0 else 'FAILED'} ({seconds:.1f} s)")
             if status != 0:
                 build_failure[key] = "build failed"
@@ -401,6 +410,7 @@ def main():
     def report(test, reason, log, seconds):
         if test.build_key not in build_failure:
             times[test.label] = round(seconds, 1)
+            steps.append((seconds, f"run {test.label}"))
         issue = known_reason(known, test)
         if reason is None:
             counts["passed"] += 1
@@ -453,6 +463,9 @@ def main():
     TIMES.parent.mkdir(parents=True, exist_ok=True)
     TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
+    print("longest steps:")
+    for seconds, label in sorted(steps, reverse=True)[:20]:
+        print(f"  {seconds:7.1f} s  {label}")
     print(f"{passed} passed, {failed} failed, {known_failed} known")
     unreported = len(tests) - passed - failed - known_failed
     for error in runner_errors:

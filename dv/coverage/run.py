@@ -166,24 +166,23 @@ def main():
         jobs = ["--jobs", str(args.jobs)] if args.jobs else []
         subprocess.run([sys.executable, str(ROOT / "dv/run_tests.py"), *jobs,
                         "--coverage", str(build)], cwd=ROOT)
-    unit, _ = runner.unit_tests([])
+    # Only the top-level harness is built with counters.
     top, _ = runner.top_tests([])
     problems = []
     counts = []
     covers = []
-    for test in unit + top:
+    for test in top:
         stem = f"{test.name.replace('/', '_')}.{test.seed}"
         target = data / f"{stem}.dat"
         if target.exists():
             counts.append(target)
         else:
             problems.append(f"{test.label} wrote no counts")
-        if test in top:
-            cover = data / f"{stem}.cover"
-            if cover.exists():
-                covers.append(cover)
-            else:
-                problems.append(f"{test.label} wrote no cover file")
+        cover = data / f"{stem}.cover"
+        if cover.exists():
+            covers.append(cover)
+        else:
+            problems.append(f"{test.label} wrote no cover file")
     if not counts:
         print("coverage: no counts found")
         return 1

@@ -145,7 +145,7 @@ def run_test(tree, test_name, jobs, reference=None, times=None):
     Seconds of the build and of each seed go into times, where given."""
     times = {} if times is None else times
     runner = load_runner(tree, jobs)
-    unit, unit_builds = runner.unit_tests([])
+    unit, unit_builds = runner.unit_tests([], regress=True)
     top, top_builds = runner.top_tests([], jobs)
     builds = {**unit_builds, **top_builds}
     tests = [test for test in unit + top if test.name == test_name]
