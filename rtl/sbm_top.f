@@ -4,6 +4,8 @@ rtl/sbm_ram_1r1w.sv
 rtl/sbm_counters.sv
 rtl/sbm_regs.sv
 rtl/sbm_init_power.sv
+rtl/sbm_ecc_encode.sv
+rtl/sbm_ecc_decode.sv
 rtl/sbm_dfi_mux.sv
 rtl/sbm_addr_map.sv
 rtl/sbm_axi_port_read.sv
