@@ -34,7 +34,7 @@ module sbm_ecc_decode
     assign data_flip[j] = syndrome == column;
   end
 
-  assign check_flip     = $onehot(syndrome);
+  assign check_flip     = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
   assign data_corrected = data ^ data_flip;
 
   // Every nonzero syndrome that names no single bit is an even-weight syndrome of a double-bit
