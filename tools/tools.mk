@@ -11,7 +11,7 @@ ELAB_MACRO_CMD = $(GATESYN) lint --top $(TOP) $(ELAB_RULES) -D SBM_SYNTH_MACROS 
 SYNTH_CMD = $(GATESYN) tools/synth.tcl $(TOP) $(RTL_F) syn/$(TOP).sdc $(BUILD)/synth
 
 # Simulator runs of the unit testbenches that bind the checkers of the formal properties
-SIM_ASSERT_CMD = sh tools/sim_assertions.sh $(BUILD)/sim_assertions reorder_cam pc
+SIM_ASSERT_CMD = sh tools/sim_assertions.sh $(BUILD)/sim_assertions reorder_cam pc ecc
 
 include tools/layout.mk
 include tools/gate.mk
