@@ -19,3 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
 // Issue-pipeline strobes that only the bound scheduler checker observes.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fire_write'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fwd_s1'*"
+
+// ECC_CTRL.EN and the init table's ECC mode bit load the static ecc_enable input at the clock edges
+// in reset, because their reset value is an input.
+lint_off -rule SYNCASYNCNET -file "*rtl/sbm_rst_sync.sv" -match "*sync_q*"

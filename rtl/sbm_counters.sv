@@ -5,6 +5,8 @@ module sbm_counters
     input  logic                       clk,
     input  logic                       rst_n,
     input  pc_event_t [    NUM_PC-1:0] pc_events,
+    input  logic      [    NUM_PC-1:0][3:0] ecc_ce_count,  // corrected words
+    input  logic      [    NUM_PC-1:0][3:0] ecc_ue_count,  // uncorrectable words
     input  logic                       cnt_clear,     // pulse
     input  logic                       cnt_freeze,
     input  logic      [APB_ADDR_W-1:0] read_addr,
@@ -18,13 +20,19 @@ module sbm_counters
   typedef logic [COUNTER_W-1:0] count_t;
 
   // EVENT REGISTER
-  pc_event_t [NUM_PC-1:0] events_q;
+  pc_event_t [NUM_PC-1:0]      events_q;
+  logic      [NUM_PC-1:0][3:0] ecc_ce_q;
+  logic      [NUM_PC-1:0][3:0] ecc_ue_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events_q <= '0;
+      ecc_ce_q <= '0;
+      ecc_ue_q <= '0;
     end else begin
       events_q <= pc_events;
+      ecc_ce_q <= ecc_ce_count;
+      ecc_ue_q <= ecc_ue_count;
     end
   end
 
@@ -34,6 +42,8 @@ module sbm_counters
   count_t [   NUM_PC-1:0]                bypass_q;
   count_t [   NUM_PC-1:0]                disable_q;
   count_t [   NUM_PC-1:0]                busy_q;
+  count_t [   NUM_PC-1:0]                ecc_ce_total_q;
+  count_t [   NUM_PC-1:0]                ecc_ue_total_q;
   count_t [   NUM_PC-1:0][NUM_BANKS-1:0] act_q;
   count_t [   NUM_PC-1:0][NUM_BANKS-1:0] hit_q;
 
@@ -64,6 +74,21 @@ module sbm_counters
           bypass_q[c]  <= bypass_q[c] + COUNTER_W'(events_q[c].bypass);
           disable_q[c] <= disable_q[c] + COUNTER_W'(events_q[c].policy_disable);
           busy_q[c]    <= busy_q[c] + COUNTER_W'(events_q[c].busy_phases);
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ecc_ce_total_q[c] <= '0;
+        ecc_ue_total_q[c] <= '0;
+      end else if (count_en) begin
+        if (cnt_clear) begin
+          ecc_ce_total_q[c] <= '0;
+          ecc_ue_total_q[c] <= '0;
+        end else begin
+          ecc_ce_total_q[c] <= ecc_ce_total_q[c] + COUNTER_W'(ecc_ce_q[c]);
+          ecc_ue_total_q[c] <= ecc_ue_total_q[c] + COUNTER_W'(ecc_ue_q[c]);
         end
       end
     end
@@ -129,6 +154,14 @@ module sbm_counters
         if (read_addr == REG_CNT_PC_BASE + APB_ADDR_W'(c * PC_STRIDE + 8)) begin
           read_hit  = 1'b1;
           read_data = busy_q[c];
+        end
+        if (read_addr == REG_CNT_ECC_BASE + APB_ADDR_W'(c * PC_STRIDE)) begin
+          read_hit  = 1'b1;
+          read_data = ecc_ce_total_q[c];
+        end
+        if (read_addr == REG_CNT_ECC_BASE + APB_ADDR_W'(c * PC_STRIDE + 4)) begin
+          read_hit  = 1'b1;
+          read_data = ecc_ue_total_q[c];
         end
       end
     end

@@ -350,6 +350,13 @@ package sbm_pkg;
   // One event lane per decoded word, in arrival order, for the two blocks a cycle can return
   localparam int unsigned ECC_EVENTS = COL_SLOTS * ECC_BLOCK_WORDS;
 
+  // Check-bit flip for the next write of one pseudo-channel (ECC_INJECT)
+  typedef struct packed {
+    logic valid;
+    logic [ECC_WORD_W-1:0] word;
+    logic [ECC_CHECK_W-1:0] flip;
+  } ecc_inject_t;
+
   // REGISTER ADDRESSES
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
@@ -371,6 +378,13 @@ package sbm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_PC_BASE = 12'h210;  // per PC: bypass, disable, busy; stride 16
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ACT_BASE = 12'h400;  // per PC and bank; PC stride 64
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_BASE = 12'h500;
+
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_CTRL = 12'h240;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_STATUS = 12'h244;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_LOG_ADDR = 12'h248;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_LOG_INFO = 12'h24C;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_INJECT = 12'h250;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ECC_BASE = 12'h260;  // per PC: CE, UE; stride 16
 
   localparam logic [31:0] SBM_ID_VALUE = 32'h5342_0100;
 
@@ -515,6 +529,10 @@ package sbm_pkg;
     logic last;
     logic [INIT_WAIT_W-1:0] wait_ck;  // CK to wait before the next entry
   } init_entry_t;
+
+  // The default table's MRS to MR3 carries the device's ECC mode in opcode bit 0
+  localparam int unsigned INIT_ECC_MODE_ENTRY = 5;
+  localparam int unsigned MR_ECC_MODE_BIT = 0;
 
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {

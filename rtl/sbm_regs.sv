@@ -20,7 +20,12 @@ module sbm_regs
     input  logic                           pwr_init_done,
     input  logic                           pwr_pd_active,
     input  logic                           pwr_sr_active,
-    input  pc_event_t   [      NUM_PC-1:0] pc_events
+    input  pc_event_t   [      NUM_PC-1:0] pc_events,
+    input  logic                           ecc_enable,        // static, taken in reset
+    input  ecc_event_t  [NUM_PC-1:0][ECC_EVENTS-1:0] rr_ecc_events,
+    input  logic        [      NUM_PC-1:0] wr_inject_taken,
+    output ecc_inject_t [      NUM_PC-1:0] regs_ecc_inject,
+    output logic                           irq
 );
 
   // ADDRESS DECODE
@@ -70,6 +75,8 @@ module sbm_regs
   logic sr_request_q;
   logic cnt_freeze_q;
   init_entry_t [INIT_ENTRIES-1:0] init_table_q;
+  init_entry_t [INIT_ENTRIES-1:0] init_table;
+  logic init_ecc_mode_q;
 
   // Select values of the default map, in MAP_SEL field order
   function automatic logic [MAP_FIELDS-1:0][MAP_SEL_W-1:0] default_map_fields();
@@ -216,10 +223,45 @@ module sbm_regs
   // The start pulse counts as started, so the registers lock in the cycle after the write.
   assign init_started = pwr_init_started || init_start_q;
 
+  // ECC REGISTERS
+  logic [APB_DATA_W-1:0] ecc_data;
+  logic ecc_hit;
+  logic ecc_read_only;
+  logic ecc_write_bad;
+  logic ecc_ctrl_write;
+  logic ecc_en;
+  logic [NUM_PC-1:0][3:0] ecc_ce_count;
+  logic [NUM_PC-1:0][3:0] ecc_ue_count;
+  logic write;
+
+  sbm_ecc_regs u_ecc_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ecc_enable      (ecc_enable),
+      .word            (word),
+      .wdata           (wdata),
+      .write           (write),
+      .init_started    (init_started),
+      .rr_ecc_events   (rr_ecc_events),
+      .wr_inject_taken (wr_inject_taken),
+      .read_hit        (ecc_hit),
+      .read_only       (ecc_read_only),
+      .write_bad       (ecc_write_bad),
+      .read_data       (ecc_data),
+      .ecc_ctrl_write  (ecc_ctrl_write),
+      .ecc_en          (ecc_en),
+      .regs_ecc_inject (regs_ecc_inject),
+      .ecc_ce_count    (ecc_ce_count),
+      .ecc_ue_count    (ecc_ue_count),
+      .irq             (irq)
+  );
+
   sbm_counters u_counters (
       .clk         (clk),
       .rst_n       (rst_n),
       .pc_events   (pc_events),
+      .ecc_ce_count(ecc_ce_count),
+      .ecc_ue_count(ecc_ue_count),
       .cnt_clear   (cnt_clear),
       .cnt_freeze  (cnt_freeze_q),
       .read_addr   ({apb_paddr[APB_ADDR_W-1:2], 2'b00}),
@@ -257,19 +299,23 @@ module sbm_regs
       locked = 1'b1;
     end else if (in_init) begin
       if (init_word1) begin
-        read_value[INIT_WAIT_W-1:0] = init_table_q[init_index].wait_ck;
+        read_value[INIT_WAIT_W-1:0] = init_table[init_index].wait_ck;
       end else begin
-        read_value[3:0] = init_table_q[init_index].cmd;
-        read_value[5:4] = init_table_q[init_index].pc_mask;
-        read_value[11:8] = init_table_q[init_index].bank;
-        read_value[12] = init_table_q[init_index].last;
-        read_value[30:16] = init_table_q[init_index].addr;
+        read_value[3:0] = init_table[init_index].cmd;
+        read_value[5:4] = init_table[init_index].pc_mask;
+        read_value[11:8] = init_table[init_index].bank;
+        read_value[12] = init_table[init_index].last;
+        read_value[30:16] = init_table[init_index].addr;
         value_bad = !(wdata[3:0] inside {ROW_NOP, ROW_PREA, ROW_REFAB, ROW_MRS});
       end
       locked = 1'b1;
     end else if (counter_hit) begin
       read_value = counter_data;
       read_only  = 1'b1;
+    end else if (ecc_hit) begin
+      read_value = ecc_data;
+      read_only  = ecc_read_only;
+      value_bad  = ecc_write_bad;
     end else begin
       unique case (word)
         W_ID: begin
@@ -357,8 +403,6 @@ module sbm_regs
   assign apb_pslverr = access && resp_error_q;
 
   // REGISTER WRITES
-  logic write;
-
   assign write = access && resp_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -496,9 +540,29 @@ module sbm_regs
     regs_cfg.pd_enable = pd_enable_q;
     regs_cfg.pd_idle_cycles = pd_idle_q;
     regs_cfg.sr_request = sr_request_q;
+    regs_cfg.ecc_enable = ecc_en;
   end
 
-  assign regs_init_table = init_table_q;
+  // ECC MODE BIT OF THE INIT TABLE
+  // The MR3 entry's ECC mode bit follows EN until initialization starts, from the static input in
+  // reset and from every ECC_CTRL write, so the default table sets the device's mode. A write of
+  // the entry itself sets the bit as written.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_ecc_mode_q <= ecc_enable;
+    end else if (ecc_ctrl_write && !init_started) begin
+      init_ecc_mode_q <= wdata[0];
+    end else if (write && in_init && !init_word1 && (init_index == INIT_IDX_W'(INIT_ECC_MODE_ENTRY))) begin
+      init_ecc_mode_q <= wdata[16+MR_ECC_MODE_BIT];
+    end
+  end
+
+  always_comb begin
+    init_table = init_table_q;
+    init_table[INIT_ECC_MODE_ENTRY].addr[MR_ECC_MODE_BIT] = init_ecc_mode_q;
+  end
+
+  assign regs_init_table = init_table;
   assign regs_init_start = init_start_q;
 
 endmodule

@@ -2,6 +2,7 @@ rtl/sbm_pkg.sv
 rtl/sbm_rst_sync.sv
 rtl/sbm_ram_1r1w.sv
 rtl/sbm_counters.sv
+rtl/sbm_ecc_regs.sv
 rtl/sbm_regs.sv
 rtl/sbm_init_power.sv
 rtl/sbm_ecc_encode.sv

@@ -5,6 +5,8 @@ module sbm_top
     input logic clk,
     input logic rst_n,
     input logic init_auto_start,
+    input logic ecc_enable,
+    output logic irq,
 
     // AXI4 WRITE ADDRESS
     input  logic [NUM_PORTS-1:0]                 axi_awvalid,
@@ -106,6 +108,9 @@ module sbm_top
   logic                           pd_active;
   logic                           sr_active;
   pc_event_t   [      NUM_PC-1:0] pc_events;
+  ecc_event_t  [NUM_PC-1:0][ECC_EVENTS-1:0] rr_ecc_events;
+  ecc_inject_t [      NUM_PC-1:0] regs_ecc_inject;
+  logic        [      NUM_PC-1:0] wr_inject_taken;
 
   sbm_regs u_regs (
       .clk              (clk),
@@ -126,8 +131,17 @@ module sbm_top
       .pwr_init_done    (init_done),
       .pwr_pd_active    (pd_active),
       .pwr_sr_active    (sr_active),
-      .pc_events        (pc_events)
+      .pc_events        (pc_events),
+      .ecc_enable       (ecc_enable),
+      .rr_ecc_events    (rr_ecc_events),
+      .wr_inject_taken  (wr_inject_taken),
+      .regs_ecc_inject  (regs_ecc_inject),
+      .irq              (irq)
   );
+
+  // The read return reports no ECC errors until its decoder is in
+  assign rr_ecc_events = '0;
+  assign wr_inject_taken = '0;
 
   // INIT AND POWER
   pwr_pc_ctrl_t                                pwr_pc_ctrl;

@@ -210,6 +210,7 @@ void Harness::drive_reset_inputs() {
   };
   auto random32 = [&random_bits] { return random_bits(32); };
   top.init_auto_start = rng_() & 1;
+  top.ecc_enable = 0;
   top.axi_awvalid = random_bits(kNumPorts);
   top.axi_wvalid = random_bits(kNumPorts);
   top.axi_arvalid = random_bits(kNumPorts);
@@ -251,6 +252,7 @@ void Harness::drive_reset_inputs() {
 void Harness::drive_inputs() {
   Vsbm_top& top = *top_;
   top.init_auto_start = init_auto_start_;
+  top.ecc_enable = 0;
   top.port_urgent = port_urgent_;
 
   for (int port = 0; port < kNumPorts; port++) {

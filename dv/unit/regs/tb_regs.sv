@@ -25,6 +25,11 @@ module tb_regs;
   logic pd_active = 1'b0;
   logic sr_active = 1'b0;
   pc_event_t [1:0] events = '0;
+  logic ecc_enable = 1'b0;
+  ecc_event_t [1:0][ECC_EVENTS-1:0] ecc_events = '0;
+  logic [1:0] inject_taken = '0;
+  ecc_inject_t [1:0] ecc_inject;
+  logic irq;
 
   sbm_regs u_dut (
       .clk             (clk),
@@ -45,7 +50,12 @@ module tb_regs;
       .pwr_init_done   (init_done),
       .pwr_pd_active   (pd_active),
       .pwr_sr_active   (sr_active),
-      .pc_events       (events)
+      .pc_events       (events),
+      .ecc_enable      (ecc_enable),
+      .rr_ecc_events   (ecc_events),
+      .wr_inject_taken (inject_taken),
+      .regs_ecc_inject (ecc_inject),
+      .irq             (irq)
   );
 
   // CHECK BOOKKEEPING
