@@ -14,8 +14,8 @@ module sbm_ecc_decode
   logic [ECC_CHECK_W-1:0] check_expected;
 
   sbm_ecc_encode u_encode (
-      .data  (data),
-      .check (check_expected)
+      .data (data),
+      .check(check_expected)
   );
 
   assign syndrome = check ^ check_expected;

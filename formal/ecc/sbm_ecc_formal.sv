@@ -2,7 +2,7 @@
 module sbm_ecc_formal
   import sbm_pkg::*;
 (
-    input logic [               ECC_DATA_W-1:0] data,
+    input logic [            ECC_DATA_W-1:0] data,
     input logic [ECC_DATA_W+ECC_CHECK_W-1:0] flips
 );
 
@@ -17,19 +17,19 @@ module sbm_ecc_formal
   logic                   uncorrectable;
 
   sbm_ecc_encode u_encode (
-      .data  (data),
-      .check (check)
+      .data (data),
+      .check(check)
   );
 
   assign received = {check, data} ^ flips;
 
   sbm_ecc_decode u_decode (
-      .data           (received[ECC_DATA_W-1:0]),
-      .check          (received[CODE_W-1:ECC_DATA_W]),
-      .data_corrected (corrected),
-      .syndrome       (syndrome),
-      .correctable    (correctable),
-      .uncorrectable  (uncorrectable)
+      .data          (received[ECC_DATA_W-1:0]),
+      .check         (received[CODE_W-1:ECC_DATA_W]),
+      .data_corrected(corrected),
+      .syndrome      (syndrome),
+      .correctable   (correctable),
+      .uncorrectable (uncorrectable)
   );
 
   // PROPERTIES

@@ -20,17 +20,17 @@ module tb_ecc;
   logic                   dec_uncorrectable;
 
   sbm_ecc_encode u_encode (
-      .data  (enc_data),
-      .check (enc_check)
+      .data (enc_data),
+      .check(enc_check)
   );
 
   sbm_ecc_decode u_decode (
-      .data           (dec_data),
-      .check          (dec_check),
-      .data_corrected (dec_corrected),
-      .syndrome       (dec_syndrome),
-      .correctable    (dec_correctable),
-      .uncorrectable  (dec_uncorrectable)
+      .data          (dec_data),
+      .check         (dec_check),
+      .data_corrected(dec_corrected),
+      .syndrome      (dec_syndrome),
+      .correctable   (dec_correctable),
+      .uncorrectable (dec_uncorrectable)
   );
 
   // CHECK BOOKKEEPING
@@ -92,8 +92,8 @@ module tb_ecc;
       end
     end
     for (int i = 0; i < ECC_CHECK_W; i++) begin
-      check(row_ones[i] == row_ones[0], $sformatf("check bit %0d covers %0d data bits, check bit 0 %0d",
-                                                  i, row_ones[i], row_ones[0]));
+      check(row_ones[i] == row_ones[0], $sformatf(
+            "check bit %0d covers %0d data bits, check bit 0 %0d", i, row_ones[i], row_ones[0]));
     end
   endtask
 
@@ -102,8 +102,8 @@ module tb_ecc;
     for (int j = 0; j < ECC_DATA_W; j++) begin
       logic [ECC_CHECK_W-1:0] table_column;
       for (int i = 0; i < ECC_CHECK_W; i++) table_column[i] = ECC_H_ROWS[i][j];
-      check(table_column == column[j], $sformatf("package column %0d is 0x%02h, expected 0x%02h", j,
-                                                 table_column, column[j]));
+      check(table_column == column[j], $sformatf(
+            "package column %0d is 0x%02h, expected 0x%02h", j, table_column, column[j]));
     end
   endtask
 
@@ -134,37 +134,57 @@ module tb_ecc;
   task automatic apply(input logic [ECC_DATA_W-1:0] data, input logic [CODE_W-1:0] flips);
     logic [ECC_CHECK_W-1:0] expected_syndrome;
     @(negedge clk);
-    enc_data = data;
-    sent_data = data;
+    enc_data   = data;
+    sent_data  = data;
     sent_check = ref_check(data);
     error_bits = flips;
     #1;
-    check(enc_check == sent_check, $sformatf("encoder: data 0x%016h gives 0x%02h, expected 0x%02h",
-                                             data, enc_check, sent_check));
+    check(enc_check == sent_check, $sformatf(
+          "encoder: data 0x%016h gives 0x%02h, expected 0x%02h", data, enc_check, sent_check));
     expected_syndrome = '0;
     for (int p = 0; p < CODE_W; p++) begin
       if (flips[p]) expected_syndrome ^= column[p];
     end
     check(dec_syndrome == expected_syndrome, $sformatf(
-          "data 0x%016h flips %h: syndrome 0x%02h, expected 0x%02h", data, flips, dec_syndrome,
-          expected_syndrome));
-    unique case ($countones(flips))
+          "data 0x%016h flips %h: syndrome 0x%02h, expected 0x%02h",
+          data,
+          flips,
+          dec_syndrome,
+          expected_syndrome
+          ));
+    unique case ($countones(
+        flips
+    ))
       0: begin
         check(!dec_correctable && !dec_uncorrectable && dec_corrected == data, $sformatf(
-              "clean 0x%016h: correctable %0b, uncorrectable %0b, data 0x%016h", data,
-              dec_correctable, dec_uncorrectable, dec_corrected));
+              "clean 0x%016h: correctable %0b, uncorrectable %0b, data 0x%016h",
+              data,
+              dec_correctable,
+              dec_uncorrectable,
+              dec_corrected
+              ));
         cases_clean++;
       end
       1: begin
         check(dec_correctable && !dec_uncorrectable && dec_corrected == data, $sformatf(
-              "0x%016h flips %h: correctable %0b, uncorrectable %0b, data 0x%016h", data, flips,
-              dec_correctable, dec_uncorrectable, dec_corrected));
+              "0x%016h flips %h: correctable %0b, uncorrectable %0b, data 0x%016h",
+              data,
+              flips,
+              dec_correctable,
+              dec_uncorrectable,
+              dec_corrected
+              ));
         cases_single++;
       end
       default: begin
         check(!dec_correctable && dec_uncorrectable && dec_corrected == dec_data, $sformatf(
-              "0x%016h flips %h: correctable %0b, uncorrectable %0b, data 0x%016h", data, flips,
-              dec_correctable, dec_uncorrectable, dec_corrected));
+              "0x%016h flips %h: correctable %0b, uncorrectable %0b, data 0x%016h",
+              data,
+              flips,
+              dec_correctable,
+              dec_uncorrectable,
+              dec_corrected
+              ));
         cases_double++;
       end
     endcase
@@ -185,7 +205,7 @@ module tb_ecc;
   // PROPERTIES
   // The proven properties, restated on the applied case: a single-bit error anywhere in the
   // codeword is corrected, a double-bit error is flagged and leaves the data as read.
-  int property_failures = 0;
+  int                          property_failures = 0;
   logic [$clog2(CODE_W+1)-1:0] error_weight;
 
   assign error_weight = $countones(error_bits);
@@ -219,8 +239,8 @@ module tb_ecc;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    enc_data = '0;
-    sent_data = '0;
+    enc_data   = '0;
+    sent_data  = '0;
     sent_check = '0;
     error_bits = '0;
 
