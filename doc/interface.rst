@@ -32,7 +32,9 @@ While the block is in reset:
 - ``apb_pready`` is low.
 - ``dfi_reset_n``, ``dfi_cke`` and ``dfi_init_start`` are low, every ``dfi_row_cmd`` is ROW_NOP,
   every ``dfi_col_cmd`` is COL_NOP and every ``dfi_wrdata_en`` is low.
-- ``dfi_rddata_valid`` and ``dfi_rddata`` are ignored.
+- ``dfi_rddata_valid``, ``dfi_rddata`` and ``dfi_rddata_ecc`` are ignored.
+- ``irq`` is low.
+- ECC_CTRL.EN and the ECC mode bit of the init table take the value of ``ecc_enable``.
 
 Reset discards all queued and in-flight work. An AXI transaction accepted before reset gets no
 response, so the testbench resets its masters together with the block. Because ``dfi_reset_n`` goes
@@ -64,6 +66,8 @@ Port                                           Width        Dir     Meaning
 ``clk``                                        1            in      Controller clock, 360 MHz
 ``rst_n``                                      1            in      Asynchronous reset, active low
 ``init_auto_start``                            1            in      High after reset starts initialization without a register write
+``ecc_enable``                                 1            in      Static, reset value of ECC_CTRL.EN (see SEC-DED)
+``irq``                                        1            out     ECC interrupt, high while an enabled ECC_STATUS bit is set
 ``axi_aw{valid,ready}``                        4 x 1        in/out  Write address handshake
 ``axi_awid``                                   4 x 6        in      Write ID
 ``axi_awaddr``                                 4 x 32       in      Byte address of the first beat
@@ -116,6 +120,7 @@ Port                                           Width        Dir     Meaning
 ``dfi_wrdata_mask``                            2 x 4 x 16   out     Write byte mask, 1 = byte is not written
 ``dfi_rddata_valid``                           2 x 4        in      Read data valid per pseudo-channel and phase
 ``dfi_rddata``                                 2 x 4 x 128  in      Read data per pseudo-channel and phase
+``dfi_rddata_ecc``                             2 x 4 x 16   in      Check bits of the read data per pseudo-channel and phase
 =============================================  ===========  ======  ======================================================================
 
 DFI-style interface
@@ -204,6 +209,19 @@ The controller matches read data to reads by order only, never by time: on each 
 PHY model keeps read data in command order and never raises ``dfi_rddata_valid`` for a phase that
 belongs to no read. The controller takes read data in every phase and never stalls it. At most 64
 reads are outstanding per pseudo-channel.
+
+Check-bit lanes
+~~~~~~~~~~~~~~~
+
+With ECC_CTRL.EN set, every write writes all 32 bytes and ``dfi_wrdata_mask`` carries check bits
+instead of a byte mask. Bits 7 to 0 of ``dfi_wrdata_mask[c][k]`` are the check bits of data bits
+63 to 0 of the phase, and bits 15 to 8 those of data bits 127 to 64. Block word w (bytes 8w to
+8w+7) therefore has its check bits in the first phase of the burst for words 0 and 1 and in the
+second for words 2 and 3, in the low half for even w. ``dfi_rddata_ecc`` returns them on reads in
+the same placement, valid where ``dfi_rddata_valid`` is high. The code is given under SEC-DED.
+
+With EN clear, ``dfi_wrdata_mask`` is the byte mask described above and ``dfi_rddata_ecc`` is
+ignored.
 
 Initialization handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -837,6 +855,12 @@ Entry  Command    PC_MASK     BANK    ADDR   WAIT_CK    LAST
 8-15   NOP        0           0       0      0          0
 =====  =========  ==========  ======  =====  =========  ====
 
+Bit 0 of ADDR in entry 5, the MRS to MR3, is the device's ECC mode (see SEC-DED) and follows
+ECC_CTRL.EN until initialization starts. It resets to ``ecc_enable`` and takes the EN value of every
+accepted ECC_CTRL write before INIT_STARTED, so entry 5 word 0 reads 0x10336 when EN is set. A write
+of INIT[5] word 0 sets the bit as written. With ``ecc_enable`` low and EN never written, the table
+is the one above.
+
 The sequence after a start (CTRL.INIT_START or ``init_auto_start``) is:
 
 1. STATUS.INIT_STARTED is set, and the timing, address-map and init registers lock.
@@ -887,6 +911,158 @@ completes even if SR_REQ is cleared meanwhile. Clearing SR_REQ after that places
 ``dfi_cke`` high (no earlier than tCKE after SRE), clears SR_ACTIVE, waits tXS, restarts refresh with
 zero debt, and resumes grants. Power-down is not entered while SR_REQ is set.
 
+SEC-DED
+-------
+
+With ECC_CTRL.EN set, the controller protects each 64-bit word of a block with 8 check bits of a
+(72,64) single-error-correcting, double-error-detecting Hsiao code. Check bits are computed on every
+write and sent on the mask lanes (see Check-bit lanes). Every DRAM read is decoded before its data
+reaches the return buffer: a single-bit error in a word is corrected and a double-bit error is
+flagged. ECC is off by default and, with it off, the block behaves as if this section did not exist.
+
+Code
+~~~~
+
+Data bit j of word w is bit 64w+j of the block (bit j mod 8 of block byte 8w + j div 8). Check bit
+i is the XOR of the data bits j for which bit j of row i below is set:
+
+===  ======================
+Row  Data bits (bit j = j)
+===  ======================
+0    ``0xf1000000001fffff``
+1    ``0xe300000fffe0003f``
+2    ``0xc7003ff003e007c1``
+3    ``0x8f0fc0f03c207842``
+4    ``0x1f71c711c4438884``
+5    ``0x3eb65926488c9108``
+6    ``0x7cdaaa4a91152210``
+7    ``0xf8ed348d221a4420``
+===  ======================
+
+Read by column, the matrix gives data bits 0 to 55 the 56 check-bit sets of three bits, in
+lexicographic order ({0,1,2}, {0,1,3}, ... {5,6,7}), and data bits 56 to 63 the sets of five
+adjacent check bits {k, ..., k+4 mod 8} for k = 0 to 7. Check bit i has its own column {i}. Every
+column is distinct and of odd weight, and every check bit covers 26 data bits. A word of all zeros
+has check bits of zero.
+
+The syndrome of a read word is its check bits XOR the check bits computed from its data. The
+decoder classifies each word:
+
+==================================================  ====================================================
+Syndrome                                            Result
+==================================================  ====================================================
+Zero                                                Clean
+Equal to the column of data bit j                   Corrected error (CE), data bit j inverted
+One bit set (the column of a check bit)             Corrected error (CE), data unchanged
+Any other value (even weight, or an unused column)  Uncorrectable error (UE), data as read
+==================================================  ====================================================
+
+Every single-bit error is therefore corrected and every double-bit error is a UE. Errors of three or
+more bits may be reported as a CE with wrong data, or not at all.
+
+Device ECC mode
+~~~~~~~~~~~~~~~
+
+The device stores the check bits beside the data when bit 0 of mode register 3 is set. The default
+init table writes that bit from ECC_CTRL.EN (see Initialization). In ECC mode a COL_WR writes all
+32 bytes and stores the 16 mask bits of each of its two phases as the check bits of the two words of
+that phase, and a COL_RD returns them on ``dfi_rddata_ecc``. Outside ECC mode the mask lanes mask
+bytes as usual. Software that writes its own init table must set the bit exactly when EN is set.
+
+The DRAM model's unwritten blocks read as zero data with zero check bits, which is a valid codeword.
+Because reset clears the store, every block reads clean until it is written.
+
+Enabling
+~~~~~~~~
+
+ECC_CTRL.EN resets to ``ecc_enable``, which must be stable while ``rst_n`` is asserted and until the
+first cycle after reset. EN can be written until initialization starts. After INIT_STARTED, a write
+of ECC_CTRL that would change EN gets PSLVERR, so the code never changes under stored data. A block
+with ``init_auto_start`` high therefore gets ECC from the input alone. The interrupt enables in
+ECC_CTRL can be written at any time.
+
+With EN clear, ``dfi_wrdata_mask`` is the byte mask, ``dfi_rddata_ecc`` is ignored, no error is ever
+reported and ECC_INJECT cannot be armed. The other ECC registers keep working.
+
+Writes and reads
+~~~~~~~~~~~~~~~~
+
+With EN set, every COL_WR carries the check bits of the four words it writes, computed from the data
+on ``dfi_wrdata``. A write beat whose strobes are not all set is completed inside the controller by a
+read-modify-write (RMW): the block's old data are read and decoded, the new bytes are merged over
+them and the whole block is written with new check bits. Its outcome at the ports is the byte merge
+of Ordering and visibility, as with ECC off.
+
+A DRAM read of a host beat is decoded word by word. A beat that has a UE in any of its four words
+returns RRESP SLVERR with the data as read. Otherwise it returns OKAY with every CE corrected. The
+controller does not write a corrected word back on a host read. Patrol scrub does that. A read that
+is served from the write buffer (a forwarded read) is not decoded and reports no error.
+
+Software must write a block before it reads it with ECC on, or it reads whatever the device holds.
+With the DRAM model, an unwritten block reads as zeros, clean.
+
+Errors
+~~~~~~
+
+An error is one 64-bit word read with a nonzero syndrome. It is found by a host read, by the RMW read
+of a partial write, or by a scrub read, and it is counted and logged the same way whichever found
+it.
+
+============  ==============================================  ==============================================
+Found by      Corrected error (CE)                            Uncorrectable error (UE)
+============  ==============================================  ==============================================
+Host read     OKAY with the corrected data, no write-back     SLVERR for the beat, data as read
+RMW read      New bytes merged over the corrected data, the   New bytes merged over the data as read. A word
+              block written with valid check bits             that the write's strobes cover fully gets
+                                                              valid check bits. Any other word is poisoned
+Scrub read    The corrected block written back with valid     No write, the error stays in the DRAM
+              check bits (CNT_SCRUB_WB)
+============  ==============================================  ==============================================
+
+A poisoned word is written with the merged data and the check bits of that data XOR ``0x03`` (check
+bits 0 and 1 inverted). Every later read of it has syndrome ``0x03`` (even weight) and reports a UE,
+so a partial write over a bad word never turns it into silent corruption. Fixed poison check bits
+would not do: for some data values they decode clean or as a CE. A single-bit error that later hits
+a poisoned word can make its syndrome odd, and it may then decode as a CE.
+
+Reporting
+~~~~~~~~~
+
+Every error sets ECC_STATUS.CE or ECC_STATUS.UE, adds one to CNT_ECC_CE or CNT_ECC_UE of its
+pseudo-channel, and is logged if the log is empty. A block can give up to four errors. The log
+(ECC_LOG_ADDR and ECC_LOG_INFO) holds the first error after ECC_STATUS.LOG_VALID was last cleared,
+with its pseudo-channel, bank, row and column (the block's DRAM address after the map), the word, the
+syndrome, whether it was a UE and what found it. Errors whose data arrive in the same cycle are
+taken PC0 first, then in phase order, then lower word first. The other errors of the cycle are
+counted but not logged.
+
+``irq`` is high while ECC_STATUS.CE is set with ECC_CTRL.CE_IRQ_EN, or ECC_STATUS.UE with
+ECC_CTRL.UE_IRQ_EN, and follows those bits one cycle later. Clearing the status bits (write 1) or
+the enables lowers it.
+
+ECC_STATUS, the log, the counters and ``irq`` show an error at most 6 cycles after the cycle in which
+the last phase of its block arrives on ``dfi_rddata``. A status bit or the log that is cleared in the
+cycle an error is recorded stays set, and the log then holds that error.
+
+Check-bit injection
+~~~~~~~~~~~~~~~~~~~
+
+ECC_INJECT lets software plant an error. A write with ARM set, in its access phase in cycle t, XORs
+FLIP into the check bits of word WORD of the first write burst of pseudo-channel PC whose first data
+phase is on ``dfi_wrdata`` in cycle t+2 or later. ARM reads 1 until that burst has been sent and
+then clears. One bit of FLIP set plants a CE, two bits a UE, on the next read of that word. A write
+with ARM clear disarms a pending injection. ARM can be set only while EN is set.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+With SCRUB_INTERVAL nonzero, each pseudo-channel reads every block of its DRAM in turn, one block
+every SCRUB_INTERVAL cycles, with the column counting fastest, then the bank, then the row. A
+scrub read that finds a CE writes the corrected block back. A clean scrub read and one that finds a
+UE write nothing. Every scrub read is counted in CNT_SCRUB and every write-back in CNT_SCRUB_WB.
+Scrub pauses while self-refresh is requested or active, and a scrub that falls due in power-down
+wakes the channel. SCRUB_INTERVAL is 0 (off) after reset.
+
 Registers
 ---------
 
@@ -901,7 +1077,8 @@ unchanged. These cases give PSLVERR:
 - a write whose value breaks the register's own rule, given in its table.
 
 Reserved bits read 0 and ignore writes. A field marked W1 acts when written with 1 and reads 0. A
-change of a writable field takes effect in the cycle after the access phase.
+field marked W1C reads its value and is cleared by a write of 1. A change of a writable field takes
+effect in the cycle after the access phase.
 
 ID (0x000)
 ~~~~~~~~~~
@@ -1090,6 +1267,75 @@ The reset values form the default init table (word 0 of entries 0 to 7 reads 0x3
 0x136, 0x236, 0x336, 0x35 and 0x1035, and entries 8 to 15 read 0). Both words are locked after
 INIT_STARTED. PSLVERR when CMD is not 0, 3, 5 or 6.
 
+ECC_CTRL (0x240)
+~~~~~~~~~~~~~~~~
+
+=========  ====  ================  ======  =====================================================
+Field      Bits  Reset             Access  Meaning
+=========  ====  ================  ======  =====================================================
+EN         [0]   ``ecc_enable``    RW      SEC-DED on (see SEC-DED)
+CE_IRQ_EN  [4]   0                 RW      ECC_STATUS.CE raises ``irq``
+UE_IRQ_EN  [5]   0                 RW      ECC_STATUS.UE raises ``irq``
+=========  ====  ================  ======  =====================================================
+
+PSLVERR after INIT_STARTED when the write would change EN. The interrupt enables are never locked.
+
+ECC_STATUS (0x244)
+~~~~~~~~~~~~~~~~~~
+
+=========  ====  =====  ======  ===========================================================
+Field      Bits  Reset  Access  Meaning
+=========  ====  =====  ======  ===========================================================
+CE         [0]   0      W1C     A corrected error was found
+UE         [1]   0      W1C     An uncorrectable error was found
+LOG_VALID  [2]   0      W1C     The log holds an error. Clearing it empties the log
+=========  ====  =====  ======  ===========================================================
+
+No value gives PSLVERR.
+
+ECC_LOG_ADDR (0x248) and ECC_LOG_INFO (0x24C)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========  ============  =======  =====  ======  ==================================================
+Field     Register      Bits     Reset  Access  Meaning
+========  ============  =======  =====  ======  ==================================================
+COL       ECC_LOG_ADDR  [4:0]    0      RO      Column of the block
+BANK      ECC_LOG_ADDR  [11:8]   0      RO      Bank {bank group, bank} of the block
+ROW       ECC_LOG_ADDR  [30:16]  0      RO      Row of the block
+PC        ECC_LOG_ADDR  [31]     0      RO      Pseudo-channel
+SYNDROME  ECC_LOG_INFO  [7:0]    0      RO      Syndrome of the word
+WORD      ECC_LOG_INFO  [9:8]    0      RO      Word of the block (bytes 8 x WORD to 8 x WORD + 7)
+UE        ECC_LOG_INFO  [12]     0      RO      1 uncorrectable, 0 corrected
+SOURCE    ECC_LOG_INFO  [17:16]  0      RO      0 host read, 1 RMW read, 2 scrub read
+========  ============  =======  =====  ======  ==================================================
+
+The fields keep the last error logged and have no meaning while ECC_STATUS.LOG_VALID is clear.
+
+ECC_INJECT (0x250)
+~~~~~~~~~~~~~~~~~~
+
+=====  =======  =====  ======  ==================================================================
+Field  Bits     Reset  Access  Meaning
+=====  =======  =====  ======  ==================================================================
+FLIP   [7:0]    0      RW      Pattern XORed into the check bits
+WORD   [9:8]    0      RW      Word of the burst that takes the pattern
+PC     [12]     0      RW      Pseudo-channel whose next write burst takes the pattern
+ARM    [16]     0      RW      Injection pending. Clears when the burst has been sent
+=====  =======  =====  ======  ==================================================================
+
+PSLVERR when ARM is written with 1 while ECC_CTRL.EN is clear. See Check-bit injection.
+
+SCRUB_INTERVAL (0x254)
+~~~~~~~~~~~~~~~~~~~~~~
+
+========  ======  =====  ======  ===============================================================
+Field     Bits    Reset  Access  Meaning
+========  ======  =====  ======  ===============================================================
+INTERVAL  [23:0]  0      RW      Cycles between scrub reads of a pseudo-channel, 0 = scrub off
+========  ======  =====  ======  ===============================================================
+
+No value gives PSLVERR. Addresses 0x258 and 0x25C are unmapped.
+
 Counters
 ~~~~~~~~
 
@@ -1108,12 +1354,18 @@ CNT_DISABLE[c]      0x214 + 16c             Cycles in which a bank of PCc became
                                             per cycle, refresh-urgent banks not counted)
 CNT_BUSY[c]         0x218 + 16c             DFI data phases of PCc that its RD and WR commands occupy, two per
                                             command (forwarded reads not counted)
+CNT_ECC_CE[c]       0x260 + 16c             Words of PCc read with a corrected error
+CNT_ECC_UE[c]       0x264 + 16c             Words of PCc read with an uncorrectable error
+CNT_SCRUB[c]        0x268 + 16c             Scrub reads of PCc
+CNT_SCRUB_WB[c]     0x26C + 16c             Scrub write-backs of PCc
 CNT_ACT[c][b]       0x400 + 64c + 4b        ACT commands to bank b of PCc
 CNT_HIT[c][b]       0x500 + 64c + 4b        RD and WR commands to bank b of PCc that are not the first column
                                             since the bank's last ACT
 ==================  ======================  ================================================================
 
-Addresses 0x21C and 0x22C are unmapped.
+Addresses 0x21C and 0x22C are unmapped. The ECC counters count an error a fixed number of cycles
+after its data arrive (see Reporting), and the scrub counters when the scrub's read or write-back
+is issued.
 
 Performance targets
 -------------------
