@@ -141,6 +141,59 @@
 #define SBM_CNT_ACT(c, b)           (0x400u + 64u * (c) + 4u * (b))
 #define SBM_CNT_HIT(c, b)           (0x500u + 64u * (c) + 4u * (b))
 
+/* ECC, EN locked once initialization starts */
+#define SBM_ECC_CTRL                0x240u
+#define SBM_ECC_CTRL_EN             (1u << 0)
+#define SBM_ECC_CTRL_CE_IRQ_EN      (1u << 4)
+#define SBM_ECC_CTRL_UE_IRQ_EN      (1u << 5)
+
+#define SBM_ECC_STATUS              0x244u
+#define SBM_ECC_STATUS_CE           (1u << 0) /* W1C */
+#define SBM_ECC_STATUS_UE           (1u << 1) /* W1C */
+#define SBM_ECC_STATUS_LOG_VALID    (1u << 2) /* W1C, rearms the log */
+
+#define SBM_ECC_LOG_ADDR            0x248u
+#define SBM_ECC_LOG_COL_SHIFT       0
+#define SBM_ECC_LOG_COL_MASK        (0x1Fu << SBM_ECC_LOG_COL_SHIFT)
+#define SBM_ECC_LOG_BANK_SHIFT      8
+#define SBM_ECC_LOG_BANK_MASK       (0xFu << SBM_ECC_LOG_BANK_SHIFT)
+#define SBM_ECC_LOG_ROW_SHIFT       16
+#define SBM_ECC_LOG_ROW_MASK        (0x7FFFu << SBM_ECC_LOG_ROW_SHIFT)
+#define SBM_ECC_LOG_PC              (1u << 31)
+
+#define SBM_ECC_LOG_INFO            0x24Cu
+#define SBM_ECC_LOG_SYNDROME_SHIFT  0
+#define SBM_ECC_LOG_SYNDROME_MASK   (0xFFu << SBM_ECC_LOG_SYNDROME_SHIFT)
+#define SBM_ECC_LOG_WORD_SHIFT      8
+#define SBM_ECC_LOG_WORD_MASK       (0x3u << SBM_ECC_LOG_WORD_SHIFT)
+#define SBM_ECC_LOG_UE              (1u << 12)
+#define SBM_ECC_LOG_SOURCE_SHIFT    16
+#define SBM_ECC_LOG_SOURCE_MASK     (0x3u << SBM_ECC_LOG_SOURCE_SHIFT)
+#define SBM_ECC_SOURCE_HOST         0u
+#define SBM_ECC_SOURCE_RMW          1u
+#define SBM_ECC_SOURCE_SCRUB        2u
+
+#define SBM_ECC_INJECT              0x250u
+#define SBM_ECC_INJECT_FLIP_SHIFT   0
+#define SBM_ECC_INJECT_FLIP_MASK    (0xFFu << SBM_ECC_INJECT_FLIP_SHIFT)
+#define SBM_ECC_INJECT_WORD_SHIFT   8
+#define SBM_ECC_INJECT_WORD_MASK    (0x3u << SBM_ECC_INJECT_WORD_SHIFT)
+#define SBM_ECC_INJECT_PC           (1u << 12)
+#define SBM_ECC_INJECT_ARM          (1u << 16)
+
+#define SBM_SCRUB_INTERVAL          0x254u
+#define SBM_SCRUB_INTERVAL_MASK     0xFFFFFFu
+
+/* ECC COUNTERS, read-only */
+#define SBM_CNT_ECC_CE(c)           (0x260u + 16u * (c))
+#define SBM_CNT_ECC_UE(c)           (0x264u + 16u * (c))
+#define SBM_CNT_SCRUB(c)            (0x268u + 16u * (c))
+#define SBM_CNT_SCRUB_WB(c)         (0x26Cu + 16u * (c))
+
+/* Mode register bit that the default init table sets when ECC_CTRL.EN is set */
+#define SBM_MR_ECC_MODE_MR          3
+#define SBM_MR_ECC_MODE_BIT         (1u << 0)
+
 #define SBM_NUM_PC                  2
 #define SBM_NUM_BANKS               16
 #define SBM_NUM_PORTS               4

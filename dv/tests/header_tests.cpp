@@ -14,7 +14,7 @@ namespace {
 // values are read at the header's offsets before initialization, and every writable register is
 // written and read back through the header's names. A disagreement with the table fails the header.
 
-enum class Access { kRo, kRw, kW1 };
+enum class Access { kRo, kRw, kW1, kW1c };
 
 struct Field {
   std::string name;
@@ -101,6 +101,25 @@ std::vector<Field> register_table() {
     add(entry + "WAIT_CK", word0 + 4, 0, 16, kInitWaitReset[e], Access::kRw, SBM_INIT_WORD1(e),
         SBM_INIT_WAIT_CK_MASK);
   }
+  // ECC registers, with ecc_enable low. SCRUB_INTERVAL waits for the scrub engine and is left out.
+  add("ECC_CTRL.EN", 0x240, 0, 1, 0, Access::kRw, SBM_ECC_CTRL, SBM_ECC_CTRL_EN);
+  add("ECC_CTRL.CE_IRQ_EN", 0x240, 4, 1, 0, Access::kRw, SBM_ECC_CTRL, SBM_ECC_CTRL_CE_IRQ_EN);
+  add("ECC_CTRL.UE_IRQ_EN", 0x240, 5, 1, 0, Access::kRw, SBM_ECC_CTRL, SBM_ECC_CTRL_UE_IRQ_EN);
+  add("ECC_STATUS.CE", 0x244, 0, 1, 0, Access::kW1c, SBM_ECC_STATUS, SBM_ECC_STATUS_CE);
+  add("ECC_STATUS.UE", 0x244, 1, 1, 0, Access::kW1c, SBM_ECC_STATUS, SBM_ECC_STATUS_UE);
+  add("ECC_STATUS.LOG_VALID", 0x244, 2, 1, 0, Access::kW1c, SBM_ECC_STATUS, SBM_ECC_STATUS_LOG_VALID);
+  add("ECC_LOG_ADDR.COL", 0x248, 0, 5, 0, Access::kRo, SBM_ECC_LOG_ADDR, SBM_ECC_LOG_COL_MASK);
+  add("ECC_LOG_ADDR.BANK", 0x248, 8, 4, 0, Access::kRo, SBM_ECC_LOG_ADDR, SBM_ECC_LOG_BANK_MASK);
+  add("ECC_LOG_ADDR.ROW", 0x248, 16, 15, 0, Access::kRo, SBM_ECC_LOG_ADDR, SBM_ECC_LOG_ROW_MASK);
+  add("ECC_LOG_ADDR.PC", 0x248, 31, 1, 0, Access::kRo, SBM_ECC_LOG_ADDR, SBM_ECC_LOG_PC);
+  add("ECC_LOG_INFO.SYNDROME", 0x24c, 0, 8, 0, Access::kRo, SBM_ECC_LOG_INFO, SBM_ECC_LOG_SYNDROME_MASK);
+  add("ECC_LOG_INFO.WORD", 0x24c, 8, 2, 0, Access::kRo, SBM_ECC_LOG_INFO, SBM_ECC_LOG_WORD_MASK);
+  add("ECC_LOG_INFO.UE", 0x24c, 12, 1, 0, Access::kRo, SBM_ECC_LOG_INFO, SBM_ECC_LOG_UE);
+  add("ECC_LOG_INFO.SOURCE", 0x24c, 16, 2, 0, Access::kRo, SBM_ECC_LOG_INFO, SBM_ECC_LOG_SOURCE_MASK);
+  add("ECC_INJECT.FLIP", 0x250, 0, 8, 0, Access::kRw, SBM_ECC_INJECT, SBM_ECC_INJECT_FLIP_MASK);
+  add("ECC_INJECT.WORD", 0x250, 8, 2, 0, Access::kRw, SBM_ECC_INJECT, SBM_ECC_INJECT_WORD_MASK);
+  add("ECC_INJECT.PC", 0x250, 12, 1, 0, Access::kRw, SBM_ECC_INJECT, SBM_ECC_INJECT_PC);
+  add("ECC_INJECT.ARM", 0x250, 16, 1, 0, Access::kRw, SBM_ECC_INJECT, SBM_ECC_INJECT_ARM);
   return table;
 }
 
@@ -118,6 +137,8 @@ std::vector<Counter> counter_table() {
     table.push_back({"CNT_BYPASS" + pc, 0x210 + 16 * c, SBM_CNT_BYPASS(c)});
     table.push_back({"CNT_DISABLE" + pc, 0x214 + 16 * c, SBM_CNT_DISABLE(c)});
     table.push_back({"CNT_BUSY" + pc, 0x218 + 16 * c, SBM_CNT_BUSY(c)});
+    table.push_back({"CNT_ECC_CE" + pc, 0x260 + 16 * c, SBM_CNT_ECC_CE(c)});
+    table.push_back({"CNT_ECC_UE" + pc, 0x264 + 16 * c, SBM_CNT_ECC_UE(c)});
     for (unsigned b = 0; b < 16; b++) {
       std::string index = "[" + std::to_string(c) + "][" + std::to_string(b) + "]";
       table.push_back({"CNT_ACT" + index, 0x400 + 64 * c + 4 * b, SBM_CNT_ACT(c, b)});
@@ -186,6 +207,15 @@ std::vector<WriteCase> write_cases() {
     cases.push_back({"INIT word 0", SBM_INIT_WORD0(e), {mrs, prea}});
     cases.push_back({"INIT word 1", SBM_INIT_WORD1(e), {(0xbeefu - e) << SBM_INIT_WAIT_CK_SHIFT, 0xffff0000u | e}});
   }
+  // ARM is left clear, because arming with EN clear is refused
+  cases.push_back({"ECC_CTRL",
+                   SBM_ECC_CTRL,
+                   {SBM_ECC_CTRL_EN | SBM_ECC_CTRL_CE_IRQ_EN, 0xffffffceu | SBM_ECC_CTRL_EN | SBM_ECC_CTRL_UE_IRQ_EN}});
+  cases.push_back({"ECC_STATUS", SBM_ECC_STATUS, {SBM_ECC_STATUS_CE | SBM_ECC_STATUS_UE, 0xffffffffu}});
+  cases.push_back({"ECC_INJECT",
+                   SBM_ECC_INJECT,
+                   {0x5au << SBM_ECC_INJECT_FLIP_SHIFT | 2u << SBM_ECC_INJECT_WORD_SHIFT | SBM_ECC_INJECT_PC,
+                    0xfffeec00u | 0xa5u << SBM_ECC_INJECT_FLIP_SHIFT | 1u << SBM_ECC_INJECT_WORD_SHIFT}});
   return cases;
 }
 
@@ -232,6 +262,9 @@ class RegHeader : public CheckedTest {
            "map field numbers differ from the register table");
     expect(h, SBM_MAP_HASH_BA0 == 0 && SBM_MAP_HASH_BA1 == 1 && SBM_MAP_HASH_BG0 == 2 && SBM_MAP_HASH_BG1 == 3,
            "MAP_HASH indices differ from the register table");
+    expect(h, SBM_ECC_SOURCE_HOST == 0 && SBM_ECC_SOURCE_RMW == 1 && SBM_ECC_SOURCE_SCRUB == 2,
+           "ECC_LOG_INFO.SOURCE values %u, %u, %u, expected 0, 1, 2", SBM_ECC_SOURCE_HOST, SBM_ECC_SOURCE_RMW,
+           SBM_ECC_SOURCE_SCRUB);
     expect(h, SBM_INIT_ENTRIES == 16 && SBM_NUM_PC == 2 && SBM_NUM_BANKS == 16 && SBM_NUM_PORTS == 4,
            "sizes %u init entries, %u pseudo-channels, %u banks, %u ports", unsigned(SBM_INIT_ENTRIES),
            unsigned(SBM_NUM_PC), unsigned(SBM_NUM_BANKS), unsigned(SBM_NUM_PORTS));
@@ -295,7 +328,8 @@ class RegHeader : public CheckedTest {
     }
 
     // Read-only registers refuse writes and keep their value
-    for (uint32_t offset : {uint32_t(SBM_ID), uint32_t(SBM_STATUS)}) {
+    for (uint32_t offset :
+         {uint32_t(SBM_ID), uint32_t(SBM_STATUS), uint32_t(SBM_ECC_LOG_ADDR), uint32_t(SBM_ECC_LOG_INFO)}) {
       uint32_t before = 0, after = 0;
       h.apb_read(offset, before);
       bool error = h.apb_write(offset, ~before);
