@@ -540,6 +540,177 @@ module tb_regs;
     check(!err && data > 300, "cycle counter did not resume");
   endtask
 
+  // ECC REGISTERS
+  function automatic ecc_event_t ecc_error(logic uncorrectable, ecc_source_e source,
+                                           logic [1:0] word, logic [7:0] syndrome,
+                                           logic [3:0] bank, logic [14:0] row, logic [4:0] col);
+    ecc_event_t event_out;
+    event_out.valid = 1'b1;
+    event_out.uncorrectable = uncorrectable;
+    event_out.source = source;
+    event_out.word = word;
+    event_out.syndrome = syndrome;
+    event_out.bank = bank;
+    event_out.row = row;
+    event_out.col = col;
+    return event_out;
+  endfunction
+
+  // Presents the events for one cycle, then waits for the registers to show them
+  task automatic ecc_pulse(input ecc_event_t [1:0][ECC_EVENTS-1:0] pulse);
+    ecc_events = pulse;
+    @(negedge clk);
+    ecc_events = '0;
+    idle(3);
+  endtask
+
+  task automatic test_ecc();
+    ecc_event_t [1:0][ECC_EVENTS-1:0] pulse;
+
+    // reset values with ecc_enable low
+    rd_check(12'h240, 32'h0);
+    rd_check(12'h244, 32'h0);
+    rd_check(12'h248, 32'h0);
+    rd_check(12'h24C, 32'h0);
+    rd_check(12'h250, 32'h0);
+    rd_check(12'h128, 32'h336);
+    rd_check(12'h260, 32'h0);
+    rd_check(12'h274, 32'h0);
+    check(!cfg.ecc_enable && !irq, "ECC on or irq high after reset");
+
+    // arming needs EN, and the log is read-only
+    wr(12'h250, 32'h0001_0003, 1'b1);
+    rd_check(12'h250, 32'h0);
+    wr(12'h248, 32'h1, 1'b1);
+    wr(12'h24C, 32'h1, 1'b1);
+
+    // EN before initialization, mirrored into the MR3 entry of the init table
+    wr(12'h240, 32'hFFFF_FFFF, 1'b0);
+    rd_check(12'h240, 32'h31);
+    rd_check(12'h128, 32'h1_0336);
+    check(cfg.ecc_enable && init_table[5].addr == 15'h1, "EN not in cfg or the init table");
+    wr(12'h128, 32'h336, 1'b0);
+    rd_check(12'h128, 32'h336);
+    rd_check(12'h240, 32'h31);
+    wr(12'h240, 32'h31, 1'b0);
+    rd_check(12'h128, 32'h1_0336);
+
+    // injection: armed for PC1 word 2 until the write side takes it
+    wr(12'h250, 32'h0001_125A, 1'b0);
+    rd_check(12'h250, 32'h0001_125A);
+    check(ecc_inject[1].valid && ecc_inject[1].word == 2'd2 && ecc_inject[1].flip == 8'h5A &&
+          !ecc_inject[0].valid, "injection not presented to PC1");
+    idle(5);
+    inject_taken = 2'b10;
+    @(negedge clk);
+    inject_taken = '0;
+    rd_check(12'h250, 32'h0000_125A);
+    check(!ecc_inject[1].valid, "injection still presented after it was taken");
+    wr(12'h250, 32'h0001_0003, 1'b0);
+    inject_taken = 2'b10;
+    @(negedge clk);
+    inject_taken = '0;
+    rd_check(12'h250, 32'h0001_0003);
+    wr(12'h250, 32'h0000_0003, 1'b0);
+    rd_check(12'h250, 32'h0000_0003);
+
+    // a CE on PC1 and a UE on PC0 in one cycle: PC0 is logged, both counted
+    pulse = '0;
+    pulse[1][0] = ecc_error(1'b0, ECC_SRC_HOST, 2'd3, 8'h07, 4'h2, 15'h0042, 5'd9);
+    pulse[0][5] = ecc_error(1'b1, ECC_SRC_SCRUB, 2'd1, 8'h03, 4'hA, 15'h7ABC, 5'd31);
+    pulse[0][6] = ecc_error(1'b0, ECC_SRC_RMW, 2'd2, 8'h0E, 4'h1, 15'h0001, 5'd1);
+    ecc_pulse(pulse);
+    rd_check(12'h244, 32'h7);
+    rd_check(12'h248, 32'h7ABC_0A1F);
+    rd_check(12'h24C, 32'h0002_1103);
+    rd_check(12'h260, 32'd1);
+    rd_check(12'h264, 32'd1);
+    rd_check(12'h270, 32'd1);
+    rd_check(12'h274, 32'd0);
+    check(irq, "irq low with CE and UE set and enabled");
+
+    // clearing CE and UE keeps the log, and the log keeps the first error
+    wr(12'h244, 32'h3, 1'b0);
+    rd_check(12'h244, 32'h4);
+    idle(1);
+    check(!irq, "irq high after the status bits were cleared");
+    pulse = '0;
+    for (int e = 0; e < ECC_EVENTS; e++) begin
+      pulse[1][e] = ecc_error(1'b0, ECC_SRC_RMW, 2'(e), 8'h0B, 4'h3, 15'h0003, 5'd3);
+    end
+    ecc_pulse(pulse);
+    rd_check(12'h244, 32'h5);
+    rd_check(12'h248, 32'h7ABC_0A1F);
+    rd_check(12'h270, 32'd1 + ECC_EVENTS);
+
+    // an emptied log takes the next error
+    wr(12'h244, 32'h4, 1'b0);
+    rd_check(12'h244, 32'h1);
+    pulse = '0;
+    pulse[1][7] = ecc_error(1'b1, ECC_SRC_RMW, 2'd0, 8'h81, 4'hF, 15'h0100, 5'd16);
+    ecc_pulse(pulse);
+    rd_check(12'h244, 32'h7);
+    rd_check(12'h248, 32'h8100_0F10);
+    rd_check(12'h24C, 32'h0001_1081);
+    rd_check(12'h274, 32'd1);
+
+    // an error recorded in the access cycle of the clearing write stays set and is logged, so it
+    // is presented in the setup cycle
+    fork
+      wr(12'h244, 32'h7, 1'b0);
+      begin
+        ecc_events[0][0] = ecc_error(1'b0, ECC_SRC_HOST, 2'd1, 8'h2C, 4'h4, 15'h0044, 5'd4);
+        @(negedge clk);
+        ecc_events = '0;
+      end
+    join
+    idle(3);
+    rd_check(12'h244, 32'h5);
+    rd_check(12'h248, 32'h0044_0404);
+
+    // the interrupt enables alone
+    wr(12'h240, 32'h11, 1'b0);
+    idle(1);
+    check(irq, "irq low with CE set and enabled");
+    wr(12'h240, 32'h21, 1'b0);
+    idle(1);
+    check(!irq, "irq high with only UE enabled and UE clear");
+
+    // counters clear with CTRL.CNT_CLEAR
+    wr(12'h004, 32'h4, 1'b0);
+    rd_check(12'h260, 32'd0);
+    rd_check(12'h270, 32'd0);
+    rd_check(12'h274, 32'd0);
+
+    // leave ECC off for the tests that follow
+    wr(12'h244, 32'h7, 1'b0);
+    wr(12'h240, 32'h0, 1'b0);
+    rd_check(12'h128, 32'h336);
+  endtask
+
+  // After initialization has started, EN is locked and the interrupt enables are not
+  task automatic test_ecc_lock();
+    wr(12'h240, 32'h1, 1'b1);
+    rd_check(12'h240, 32'h0);
+    wr(12'h240, 32'h30, 1'b0);
+    rd_check(12'h240, 32'h30);
+    wr(12'h240, 32'h0, 1'b0);
+
+    // EN resets from ecc_enable, and the default table then sets the device's ECC mode
+    rst_n = 1'b0;
+    ecc_enable = 1'b1;
+    idle(3);
+    rst_n = 1'b1;
+    @(negedge clk);
+    rd_check(12'h240, 32'h1);
+    rd_check(12'h128, 32'h1_0336);
+    check(cfg.ecc_enable, "EN not set from ecc_enable");
+    wr(12'h240, 32'h0, 1'b1);
+    rd_check(12'h240, 32'h1);
+    wr(12'h250, 32'h0001_0001, 1'b0);
+    rd_check(12'h250, 32'h0001_0001);
+  endtask
+
   // RESET BEHAVIOUR
   initial begin
     int seed;
@@ -558,7 +729,9 @@ module tb_regs;
     test_value_rules();
     test_ctrl_status();
     test_counters();
+    test_ecc();
     test_init_lock();
+    test_ecc_lock();
 
     idle(2);
     $display("regs: %0d checks, %0d errors", checks, errors);
