@@ -7,6 +7,7 @@ rtl/sbm_regs.sv
 rtl/sbm_init_power.sv
 rtl/sbm_ecc_encode.sv
 rtl/sbm_ecc_decode.sv
+rtl/sbm_ecc_wrdata.sv
 rtl/sbm_dfi_mux.sv
 rtl/sbm_addr_map.sv
 rtl/sbm_axi_port_read.sv

@@ -87,7 +87,8 @@ module sbm_top
 
     // DFI READ DATA
     input logic [NUM_PC-1:0][NUM_PHASES-1:0]                 dfi_rddata_valid,
-    input logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] dfi_rddata
+    input logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] dfi_rddata,
+    input logic [NUM_PC-1:0][NUM_PHASES-1:0][ DFI_ECC_W-1:0] dfi_rddata_ecc
 );
 
   // RESET
@@ -141,7 +142,6 @@ module sbm_top
 
   // The read return reports no ECC errors until its decoder is in
   assign rr_ecc_events = '0;
-  assign wr_inject_taken = '0;
 
   // INIT AND POWER
   pwr_pc_ctrl_t                                pwr_pc_ctrl;
@@ -401,13 +401,28 @@ module sbm_top
       .rr_port_read_data  (rr_port_read_data)
   );
 
+  // WRITE CHECK BITS
+  wrdata_phase_t [NUM_PC-1:0][NUM_PHASES-1:0] ecc_wrdata;
+
+  for (genvar c = 0; c < NUM_PC; c++) begin : g_ecc_wrdata
+    sbm_ecc_wrdata u_ecc_wrdata (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .ecc_enable      (cfg.ecc_enable),
+        .pc_wrdata       (pc_wrdata[c]),
+        .regs_ecc_inject (regs_ecc_inject[c]),
+        .ecc_wrdata      (ecc_wrdata[c]),
+        .wr_inject_taken (wr_inject_taken[c])
+    );
+  end
+
   // DFI
   sbm_dfi_mux u_dfi_mux (
       .clk              (clk),
       .rst_n            (rst_sync_n),
       .pc_row_cmd       (pc_row_cmd),
       .pc_col_cmd       (pc_col_cmd),
-      .pc_wrdata        (pc_wrdata),
+      .pc_wrdata        (ecc_wrdata),
       .pwr_row_cmd      (pwr_row_cmd),
       .pwr_bus_own      (pwr_bus_own),
       .dfi_row_cmd      (dfi_row_cmd),

@@ -358,6 +358,7 @@ void Harness::sample_outputs() {
       }
     }
   }
+  for (int word = 0; word < 4; word++) top.dfi_rddata_ecc[word] = 0;
   top.eval();
 
   if (in_reset_) {
