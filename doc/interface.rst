@@ -918,7 +918,8 @@ With ECC_CTRL.EN set, the controller protects each 64-bit word of a block with 8
 (72,64) single-error-correcting, double-error-detecting Hsiao code. Check bits are computed on every
 write and sent on the mask lanes (see Check-bit lanes). Every DRAM read is decoded before its data
 reaches the return buffer: a single-bit error in a word is corrected and a double-bit error is
-flagged. ECC is off by default and, with it off, the block behaves as if this section did not exist.
+flagged. ECC is off unless ``ecc_enable`` is high or software sets EN, and with it off the AXI ports
+and the DFI behave exactly as they do without ECC.
 
 Code
 ~~~~
@@ -927,7 +928,7 @@ Data bit j of word w is bit 64w+j of the block (bit j mod 8 of block byte 8w + j
 i is the XOR of the data bits j for which bit j of row i below is set:
 
 ===  ======================
-Row  Data bits (bit j = j)
+Row  Mask of data bits
 ===  ======================
 0    ``0xf1000000001fffff``
 1    ``0xe300000fffe0003f``
@@ -1041,8 +1042,10 @@ ECC_CTRL.UE_IRQ_EN, and follows those bits one cycle later. Clearing the status 
 the enables lowers it.
 
 ECC_STATUS, the log, the counters and ``irq`` show an error at most 6 cycles after the cycle in which
-the last phase of its block arrives on ``dfi_rddata``. A status bit or the log that is cleared in the
-cycle an error is recorded stays set, and the log then holds that error.
+the last phase of its block arrives on ``dfi_rddata``. A clearing write of ECC_STATUS clears an error
+whose data arrived at least 6 cycles before its access phase. An error whose data arrive in or after
+the access phase stays set, and is logged if the write emptied the log. For the cycles in between
+either outcome is allowed.
 
 Check-bit injection
 ~~~~~~~~~~~~~~~~~~~
