@@ -290,6 +290,9 @@ package sbm_pkg;
     logic fwd;
     logic [PORT_W-1:0] port;
     logic [RBUF_SLOT_W-1:0] slot;
+    bank_t bank;  // DRAM reads: address of the column, for the error log
+    row_t row;
+    col_t col;
   } rd_issue_t;
 
   // Refresh requests from the refresh manager

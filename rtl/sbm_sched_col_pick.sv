@@ -36,6 +36,7 @@ module sbm_sched_col_pick
     output logic       [COL_SLOTS-1:0]                slot_fwd,
     output logic       [COL_SLOTS-1:0][   PORT_W-1:0] slot_port,
     output bank_t      [COL_SLOTS-1:0]                slot_bank,
+    output row_t       [COL_SLOTS-1:0]                slot_row,
     output col_t       [COL_SLOTS-1:0]                slot_col,
     output logic       [COL_SLOTS-1:0]                slot_ap,
     output logic       [          1:0]                pick_count
@@ -120,6 +121,7 @@ module sbm_sched_col_pick
     logic                 fwd;
     logic [PORT_W-1:0]    port;
     bank_t                bank;
+    row_t                 row;
     col_t                 col;
     logic                 ap_one;   // auto-precharge if it is the only pick
     logic                 ap_two;   // auto-precharge if there are two picks
@@ -160,6 +162,7 @@ module sbm_sched_col_pick
           cand[c].fwd     = cand[c].fwd | cur_fwd[i];
           cand[c].port    = cand[c].port | cur_view[i].port;
           cand[c].bank    = cand[c].bank | cur_view[i].bank;
+          cand[c].row     = cand[c].row | cur_view[i].row;
           cand[c].col     = cand[c].col | cur_view[i].col;
         end
       end
@@ -285,6 +288,7 @@ module sbm_sched_col_pick
     assign slot_fwd[s]  = slot_pick[s].fwd;
     assign slot_port[s] = slot_pick[s].port;
     assign slot_bank[s] = slot_pick[s].bank;
+    assign slot_row[s]  = slot_pick[s].row;
     assign slot_col[s]  = slot_pick[s].col;
   end
 

@@ -10,6 +10,7 @@ module sbm_sched_issue_pipe
     input  logic          [       T_W-1:0]                 wl,
     /* verilator lint_off UNUSEDSIGNAL */  // pointers, ports
     input  col_issue_t    [ COL_SLOTS-1:0]                 sched_col_issue,
+    input  row_t          [ COL_SLOTS-1:0]                 sched_col_row,
     input  row_cmd_t                                       sched_row_issue,
     input  q_issue_t      [ COL_SLOTS-1:0]                 rq_issue,
     input  q_issue_t      [ COL_SLOTS-1:0]                 wq_issue,
@@ -35,6 +36,7 @@ module sbm_sched_issue_pipe
     logic  write;
     logic  fwd;
     bank_t bank;
+    row_t  row;
     col_t  col;
     logic  ap;
   } col_stage_t;
@@ -53,6 +55,7 @@ module sbm_sched_issue_pipe
             write: sched_col_issue[s].write,
             fwd: sched_col_issue[s].fwd && !sched_col_issue[s].write,
             bank: sched_col_issue[s].bank,
+            row: sched_col_row[s],
             col: sched_col_issue[s].col,
             ap: sched_col_issue[s].ap
         };
@@ -176,7 +179,10 @@ module sbm_sched_issue_pipe
             valid: col_s1[s].valid && !col_s1[s].write,
             fwd: col_s1[s].fwd,
             port: rq_issue[s].port,
-            slot: rq_issue[s].slot
+            slot: rq_issue[s].slot,
+            bank: col_s1[s].fwd ? '0 : col_s1[s].bank,
+            row: col_s1[s].fwd ? '0 : col_s1[s].row,
+            col: col_s1[s].fwd ? '0 : col_s1[s].col
         };
       end
       row_s2       <= row_s1;

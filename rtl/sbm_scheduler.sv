@@ -84,6 +84,8 @@ module sbm_scheduler
   col_issue_t [COL_SLOTS-1:0] col_issue_d;
   row_cmd_t                   row_issue_q;
   row_cmd_t                   row_issue_d;
+  row_t       [COL_SLOTS-1:0] col_row_q;  // row of each column, for the read's error log
+  row_t       [COL_SLOTS-1:0] col_row_d;
 
   assign sched_col_issue = col_issue_q;
   assign sched_row_issue = row_issue_q;
@@ -497,6 +499,7 @@ module sbm_scheduler
   logic  [COL_SLOTS-1:0]             slot_fwd;
   logic  [COL_SLOTS-1:0][PORT_W-1:0] slot_port;
   bank_t [COL_SLOTS-1:0]             slot_bank;
+  row_t  [COL_SLOTS-1:0]             slot_row;
   col_t  [COL_SLOTS-1:0]             slot_col;
   logic  [COL_SLOTS-1:0]             slot_ap;
   logic  [          1:0]             pick_count;
@@ -533,6 +536,7 @@ module sbm_scheduler
       .slot_fwd           (slot_fwd),
       .slot_port          (slot_port),
       .slot_bank          (slot_bank),
+      .slot_row           (slot_row),
       .slot_col           (slot_col),
       .slot_ap            (slot_ap),
       .pick_count         (pick_count)
@@ -572,6 +576,8 @@ module sbm_scheduler
       };
     end
   end
+
+  assign col_row_d = slot_row;
 
   // ROW SEARCH
   q_view_t    [DEPTH-1:0] cur_view;
@@ -628,9 +634,11 @@ module sbm_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_issue_q <= '0;
+      col_row_q   <= '0;
       row_issue_q <= '{cmd: ROW_NOP, bank: '0, row: '0};
     end else begin
       col_issue_q <= col_issue_d;
+      col_row_q   <= col_row_d;
       row_issue_q <= row_issue_d;
     end
   end
@@ -708,6 +716,7 @@ module sbm_scheduler
       .rst_n          (rst_n),
       .wl             (cfg.timing.wl),
       .sched_col_issue(col_issue_q),
+      .sched_col_row  (col_row_q),
       .sched_row_issue(row_issue_q),
       .rq_issue       (rq_issue),
       .wq_issue       (wq_issue),
