@@ -23,7 +23,8 @@ Unit                      Instances  Owns
 ``sbm_reorder_cam``       4          Self-compacting age-ordered CAM inside each queue
 ``sbm_page_policy``       2          Hit updates, page match, auto-precharge, bypass counts
 ``sbm_bank_timing``       2          Bank state and every inter-command constraint
-``sbm_scheduler``         2          Row pick, batching, issue registers and their correction
+``sbm_scheduler``         2          Row pick, issue registers and their correction
+``sbm_sched_batch``       2          Batch direction and ends, RAW waits
 ``sbm_sched_col_pick``    2          Column search, 16 (bank group, port) searches and two picks
 ``sbm_sched_issue_pipe``  2          Command and write-data pipeline behind the issue registers
 ``sbm_refresh``           2          Per-bank and all-bank refresh, debt, pull-in
@@ -170,6 +171,11 @@ The scheduler and its column search take the depth of the queue views (``DEPTH``
 so the scheduler can be laid out at 32 entries. It defaults to 64. The write-data delay and phase
 of the command pipeline are registered from the write latency, which locks at init, so the write
 latency does not reach the search through the write-buffer busy flags.
+
+Batching sits in ``sbm_sched_batch``. It holds the direction, the batch kind and counts, the
+unissued write count and the write tags that reads wait on. It forms the batch end for zero, one
+and two picks of the current search from registered state, and the pick count of the column
+search selects one of them at the end of the cycle.
 
 Read return
 -----------

@@ -2,9 +2,8 @@
 module sbm_scheduler
   import sbm_pkg::*;
 #(
-    parameter  int unsigned PC_ID = 0,
-    parameter  int unsigned DEPTH = QUEUE_DEPTH,   // entries of each queue
-    localparam int unsigned IDX_W = $clog2(DEPTH)
+    parameter int unsigned PC_ID = 0,
+    parameter int unsigned DEPTH = QUEUE_DEPTH  // entries of each queue
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -56,16 +55,7 @@ module sbm_scheduler
 );
 
   localparam int unsigned WDATA_DELAY_MAX = 16;  // write-data read delay in cycles, WL up to 60 CK
-  localparam int unsigned COUNT_W = QCOUNT_W + 1;
   localparam int unsigned ROW_PHASE = 2 * PC_ID;
-
-  typedef enum logic [1:0] {
-    BATCH_WATERMARK = 2'd0,
-    BATCH_RAW       = 2'd1,
-    BATCH_IDLE      = 2'd2
-  } batch_kind_e;
-
-  typedef logic [COUNT_W-1:0] count_t;
 
   function automatic bank_t first_bank(input bank_mask_t mask);
     first_bank = '0;
@@ -143,7 +133,6 @@ module sbm_scheduler
   bank_mask_t                 issue_ap_bank;
   bank_mask_t                 issue_hit_bank;  // column of the search direction
   logic       [          1:0] issue_reads;
-  logic       [          1:0] issue_writes;
   logic       [          1:0] issue_fwds;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_issue_decode
@@ -159,7 +148,6 @@ module sbm_scheduler
   assign issue_activate = issue_act || issue_refpb;
   assign issue_any      = row_issue_q.cmd != ROW_NOP || (|issue_read) || (|issue_write);
   assign issue_reads    = count2(issue_read);
-  assign issue_writes   = count2(issue_write);
   assign issue_fwds     = count2(issue_fwd);
 
   always_comb begin
@@ -405,92 +393,33 @@ module sbm_scheduler
         {COL_SLOTS{!bank_settling[b]}};
   end
 
-  // BATCH STATE
-  // A read counts as eligible for batching when it is queued, unissued and not waiting on a
-  // write. Timing, hits and credits do not matter here, so a read held back only by tWTR or an
-  // ACT still keeps the read direction. The counters hold the issued columns, and the issue
-  // registers are added here.
-  batch_kind_e                kind_q;
-  logic        [QCOUNT_W-1:0] rd_batch_q;  // reads since the read batch began, saturating
-  logic        [QCOUNT_W-1:0] wr_batch_q;  // writes in this write batch, saturating
-  logic        [QCOUNT_W-1:0] pending_wr_q;  // unissued writes in the queue
-  logic        [   DEPTH-1:0] awaited_q;  // write tags that reads wait on
-  logic        [   DEPTH-1:0] issue_tags;
-  logic                       raw_any;
-  logic                       rd_queued;
-  logic                       rd_ready_any;
-  count_t                     reads_done;
-  count_t                     writes_done;
-  count_t                     writes_left;
+  // BATCHING
+  logic [2:0] batch_end;
+  logic       last_write;
+  logic [1:0] pick_count;
 
-  always_comb begin
-    issue_tags = '0;
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      if (issue_write[s]) issue_tags[col_issue_q[s].ptr[IDX_W-1:0]] = 1'b1;
-    end
-  end
+  sbm_sched_batch #(
+      .DEPTH(DEPTH)
+  ) u_batch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .rq_view    (rq_view),
+      .col_issue_q(col_issue_q),
+      .wr_insert  (wr_insert),
+      .rq_raw_wait(rq_raw_wait),
+      .rq_taken   (rq_taken),
+      .rq_count   (rq_count),
+      .hold       (pwr_pc_ctrl.hold),
+      .pick_count (pick_count),
+      .dir_write  (dir_write_q),
+      .end_now    (batch_end[0]),
+      .end_one    (batch_end[1]),
+      .end_two    (batch_end[2]),
+      .last_write (last_write)
+  );
 
-  logic [DEPTH-1:0] rd_ready;
-
-  for (genvar i = 0; i < DEPTH; i++) begin : g_rd_ready
-    assign rd_ready[i] = rq_view[i].valid && rq_view[i].ready && !rq_taken[i];
-  end
-
-  assign rd_ready_any    = |rd_ready;
-  assign raw_any         = |(awaited_q & ~issue_tags);
-  assign rd_queued       = rq_count != '0;
   assign sched_dir_write = dir_write_q;
-  assign reads_done      = count_t'(rd_batch_q) + count_t'(issue_reads);
-  assign writes_done     = count_t'(wr_batch_q) + count_t'(issue_writes);
-  assign writes_left     = count_t'(pending_wr_q) - count_t'(issue_writes);
-
-  // BATCH END, AFTER K COLUMNS OF THIS SEARCH
-  // Each end rule is evaluated for zero, one and two picks from registered state only. An end
-  // with zero picks stops the cycle's columns, otherwise the pick count selects the result.
-  // Nothing is eligible under hold, so the direction is frozen then.
-  logic        [2:0] batch_end;
-  batch_kind_e [2:0] next_kind;
-
-  always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      count_t reads;
-      count_t writes;
-      logic   read_guard;
-      logic   watermark;
-      logic   idle;
-      reads = reads_done + count_t'(k);
-      writes = writes_done + count_t'(k);
-      read_guard = reads >= count_t'(cfg.min_read_batch) || !rd_ready_any;
-      watermark = writes_left >= count_t'(cfg.wq_high);
-      idle = !rd_ready_any && writes_left != '0;
-      if (!dir_write_q) begin
-        batch_end[k] = read_guard && (watermark || raw_any || idle);
-        next_kind[k] = watermark ? BATCH_WATERMARK : raw_any ? BATCH_RAW : BATCH_IDLE;
-      end else begin
-        batch_end[k] = writes_left <= count_t'(k) ||
-            (rd_queued && writes >= count_t'(cfg.max_write_batch));
-        case (kind_q)
-          BATCH_WATERMARK: begin
-            if (writes_left <= count_t'(cfg.wq_low) + count_t'(k)) batch_end[k] = 1'b1;
-          end
-          BATCH_RAW: begin
-            if (!raw_any) batch_end[k] = 1'b1;
-          end
-          default: begin
-            if (rd_ready_any) batch_end[k] = 1'b1;
-          end
-        endcase
-        next_kind[k] = kind_q;
-      end
-    end
-  end
-
-  // A batch that would pass its low watermark or its maximum with two writes takes one.
-  logic last_write;
-
-  assign last_write = (kind_q == BATCH_WATERMARK &&
-                       writes_left == count_t'(cfg.wq_low) + count_t'(1)) ||
-      (rd_queued && writes_done + count_t'(1) == count_t'(cfg.max_write_batch));
 
   // COLUMN SEARCH
   logic  [COL_SLOTS-1:0]             wbuf_busy;
@@ -502,7 +431,6 @@ module sbm_scheduler
   row_t  [COL_SLOTS-1:0]             slot_row;
   col_t  [COL_SLOTS-1:0]             slot_col;
   logic  [COL_SLOTS-1:0]             slot_ap;
-  logic  [          1:0]             pick_count;
 
   sbm_sched_col_pick #(
       .DEPTH(DEPTH)
@@ -541,26 +469,6 @@ module sbm_scheduler
       .slot_ap            (slot_ap),
       .pick_count         (pick_count)
   );
-
-  logic        switch_now;
-  batch_kind_e switch_kind;
-
-  always_comb begin
-    case (pick_count)
-      2'd0: begin
-        switch_now  = batch_end[0];
-        switch_kind = next_kind[0];
-      end
-      2'd1: begin
-        switch_now  = batch_end[1];
-        switch_kind = next_kind[1];
-      end
-      default: begin
-        switch_now  = batch_end[2];
-        switch_kind = next_kind[2];
-      end
-    endcase
-  end
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_col_issue
     always_comb begin
@@ -640,65 +548,6 @@ module sbm_scheduler
       col_issue_q <= col_issue_d;
       col_row_q   <= col_row_d;
       row_issue_q <= row_issue_d;
-    end
-  end
-
-  // BATCH UPDATE
-  logic [1:0] write_inserts;
-
-  assign write_inserts = {1'b0, wr_insert[0].valid} + {1'b0, wr_insert[1].valid};
-
-  function automatic logic [QCOUNT_W-1:0] saturate_add(input logic [QCOUNT_W-1:0] value,
-                                                       input logic [1:0] add);
-    count_t sum;
-    sum = count_t'(value) + count_t'(add);
-    return sum[QCOUNT_W] ? '1 : sum[QCOUNT_W-1:0];
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dir_write_q <= 1'b0;
-      kind_q      <= BATCH_IDLE;
-      rd_batch_q  <= '0;
-      wr_batch_q  <= '0;
-    end else if (switch_now && !pwr_pc_ctrl.hold) begin
-      dir_write_q <= !dir_write_q;
-      kind_q      <= switch_kind;
-      rd_batch_q  <= '0;
-      wr_batch_q  <= '0;
-    end else begin
-      rd_batch_q <= saturate_add(rd_batch_q, issue_reads);
-      wr_batch_q <= saturate_add(wr_batch_q, issue_writes);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_wr_q <= '0;
-    end else begin
-      pending_wr_q <= pending_wr_q + QCOUNT_W'(write_inserts) - QCOUNT_W'(issue_writes);
-    end
-  end
-
-  // RAW WAITS
-  // A read that waits on a write sets the write's tag, and the write's issue clears it. A tag
-  // issued in the read's own insert cycle is never set. The wait comes from the read queue's own
-  // insert decision, because a full match also waits while an older read of its block is queued.
-  logic [DEPTH-1:0] awaited_d;
-
-  always_comb begin
-    awaited_d = awaited_q;
-    for (int l = 0; l < INSERT_LANES; l++) begin
-      if (rq_raw_wait[l].valid) awaited_d[rq_raw_wait[l].tag[IDX_W-1:0]] = 1'b1;
-    end
-    awaited_d = awaited_d & ~issue_tags;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      awaited_q <= '0;
-    end else begin
-      awaited_q <= awaited_d;
     end
   end
 

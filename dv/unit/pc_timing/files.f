@@ -6,6 +6,7 @@ rtl/sbm_write_queue.sv
 rtl/sbm_page_policy.sv
 rtl/sbm_bank_timing.sv
 rtl/sbm_refresh.sv
+rtl/sbm_sched_batch.sv
 rtl/sbm_sched_col_pick.sv
 rtl/sbm_sched_issue_pipe.sv
 rtl/sbm_scheduler.sv
