@@ -1195,11 +1195,22 @@ Search and issue registers       2       Column search on registered state, pick
 Payload read, command            1       Payload read and command register of the issue pipeline
 DFI command register             1       Every command leaves the block from a flop
 Read latency (RL)                6       24 CK in the DRAM
-Read return and R                6       DFI capture register, beat packing and fill notice,
-                                         return-buffer write and per-ID order pick, buffer read,
-                                         R FIFO and R register
-Total, AR to R                   22      AR to RD 10, RD to R 12
+DFI capture and cut-through      1       Read data is registered once on arrival. In the next
+                                         cycle its phases are packed two to a beat, the oldest
+                                         issue cycle leaves with its fill notice, and a beat that
+                                         is its port's next beat under the R rules is written into
+                                         the R FIFO at once
+R FIFO                           1       R is driven from registers
+Total, AR to R                   18      AR to RD 10, RD to R 8
 ===============================  ======  ==========================================================
+
+The cut-through only chooses where the data of a beat comes from. Every beat is still written to
+the return buffer, and the port's R selector names its next beat from registered state under every
+R rule (ID order, burst start, no interleaving). A beat takes the buffer path instead when another
+beat is ahead of it on R, when a beat read from the buffer is still on its way to the R FIFO, or
+when the R FIFO is full. That path adds 3 cycles (return-buffer write and pick, buffer read, R FIFO
+write), or 4 for the first beat of an ID that the port has not been returning, which waits one more
+cycle for the head preselect.
 
 A burst's beats leave the splitter and R one per cycle, so the mean beat of an unloaded 256-byte
 burst takes 3.5 cycles more. That leaves about 37.6 - 25.5 = 12 cycles (8 at 28.7 beats
