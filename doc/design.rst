@@ -83,9 +83,10 @@ Interfaces between units
   forwarded block waiting for its turn.
 - The DFI mux registers every command and write-data phase once. Read data passes through it and
   is registered once, on arrival in the read return.
-- The read return tells a port of a fill one cycle before it writes the return buffer. The port
-  picks the beat in the next cycle and reads the buffer in the cycle after, so the read always
-  follows the write. A checker asserts that order, because a shorter port pipeline would break it.
+- The read return tells a port of a fill, with the beat's data, one cycle before it writes the
+  return buffer. The port either takes the data at once (cut-through) or picks the beat in the next
+  cycle and reads the buffer in the cycle after, so a buffer read always follows the write. A
+  checker asserts that order, because a shorter port pipeline would break it.
 
 Reorder queues
 --------------
@@ -182,19 +183,35 @@ reads of one issue cycle together, and forwarded data joins the stream in issue 
 The return path is kept short because the streaming target depends on the loaded read latency. DFI
 read data is registered once as it arrives. In the next cycle the phases are packed into beats,
 and the oldest issue cycle leaves as soon as its beats are complete, taking them from the beat
-FIFO or straight from the packing logic. The fill notification goes to the port in that cycle and
-the return buffer is written in the next.
+FIFO or straight from the packing logic. The fill notification goes to the port in that cycle,
+together with the beat's data, and the return buffer is written in the next.
 
-=====  ==========================================================
+The port's R selector has two data sources. Its registered state names the beat it would take next
+under the R rules: the cursor's next beat while a burst is open or the cursor's ID continues, or
+otherwise a head of another ID whose burst may start. When that beat's fill arrives in this cycle,
+and no beat read from the buffer is still on its way to the R FIFO, the selector picks it as it
+would pick a filled beat and writes the data from the fill notification straight into the R FIFO.
+Everything else about the pick is unchanged (the cursor moves, the beat's filled and head flags
+clear, the slot is freed when R takes the beat), so the R order is exactly that of the buffer path.
+The beat is still written to the return buffer, where it is never read. A beat that is not picked
+at once is simply read from the buffer later.
+
+The head preselect takes priority over an arriving head, and an arriving next beat of the cursor
+takes priority over an arriving head. If both pseudo-channels bring a head in one cycle, PC0's goes
+first and PC1's waits in the buffer for the preselect. The in-flight rule keeps a cut beat from
+overtaking a buffer read of the same or of an earlier burst.
+
+=====  ===============================================================================
 Cycle  Step
-=====  ==========================================================
+=====  ===============================================================================
 t      Last phase of the read on ``dfi_rddata``
-t+1    Beats packed from the capture register, issue cycle leaves, port notified
-t+2    Return buffer written, port picks the beat
-t+3    Port reads the return buffer
+t+1    Beats packed from the capture register, issue cycle leaves, port notified; a
+       beat cut through is written to the port's R FIFO
+t+2    R valid for a cut beat. Otherwise return buffer written, port picks the beat
+t+3    Port reads the return buffer (a head of another ID is picked here)
 t+4    Read data written to the port's R FIFO
 t+5    R valid
-=====  ==========================================================
+=====  ===============================================================================
 
 Init and power sequencer
 ------------------------

@@ -19,6 +19,7 @@ module sbm_axi_port_read
     input  logic                                          port_rd_ready,
     input  logic       [     NUM_PC-1:0]                  rr_fill_valid,
     input  logic       [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
+    input  logic       [     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data,
     output logic                                          port_rr_read_valid,
     output logic       [       PC_W-1:0]                  port_rr_read_pc,
     output logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot,
@@ -215,13 +216,51 @@ module sbm_axi_port_read
   assign alone = (bursts_q == BURST_CNT_W'(1));
   assign issue_ok = (3'(r_count_q) + 3'(p1_valid_q) + 3'(p2_valid_q)) < 3'(R_DEPTH);
 
+  // Cut-through
+  // A beat whose fill is announced in this cycle goes straight into the R FIFO when it is the
+  // beat that the selector would take from the buffer. Nothing read from the buffer may still be
+  // on its way, or the cut beat would overtake it.
+  logic               buffer_busy;
+  logic               cut_ok;
+  logic  [NUM_PC-1:0] fill_fol;  // the cursor's next beat arrives
+  logic  [NUM_PC-1:0] fill_head;  // the head of another ID arrives
+  logic               fol_arrives;
+  logic               cut_head;
+  logic  [  PC_W-1:0] cut_head_pc;
+  beat_t              cut_head_beat;
+  logic               pick_ns_held;
+  beat_t              ns_beat;
+  logic               pick_cut;
+  logic  [  PC_W-1:0] cut_pc;
+
+  assign buffer_busy = p1_valid_q || p2_valid_q;
+  assign cut_ok = issue_ok && !buffer_busy;
+
+  for (genvar c = 0; c < NUM_PC; c++) begin : g_cut
+    beat_t fill_beat;
+
+    assign fill_beat = {PC_W'(c), rr_fill_slot[c]};
+    assign fill_fol[c] = rr_fill_valid[c] && (fill_beat == fol_q);
+    assign fill_head[c] = rr_fill_valid[c] && head_q[fill_beat] &&
+                          !(open_q && !alone && (fill_beat == open_first_q));
+  end
+
+  assign fol_arrives = !buffer_busy && (|fill_fol);
+  assign cut_head = cut_ok && !cur_open_q && !ns_valid_q && !fol_ok && (|fill_head);
+  assign cut_head_pc = fill_head[0] ? PC_W'(0) : PC_W'(1);
+  assign cut_head_beat = {cut_head_pc, rr_fill_slot[cut_head_pc]};
+  assign pick_ns_held = issue_ok && !cur_open_q && ns_valid_q;
+  assign ns_beat = ns_valid_q ? ns_q : cut_head_beat;
+  assign pick_cut = cut_head || (pick_fol && !filled_q[fol_q]);
+  assign cut_pc = cut_head ? cut_head_pc : fol_q[BEAT_W-1-:PC_W];
+
   // Pick among the cursor and the preselected head
   assign fol_start_ok = !open_q || (fol_q != open_first_q) || alone;
-  assign fol_ok = fol_valid_q && filled_q[fol_q] && (cur_open_q || fol_start_ok);
-  assign pick_ns = issue_ok && !cur_open_q && ns_valid_q;
+  assign fol_ok = fol_valid_q && (filled_q[fol_q] || fol_arrives) && (cur_open_q || fol_start_ok);
+  assign pick_ns = pick_ns_held || cut_head;
   assign pick_fol = issue_ok && fol_ok && !pick_ns;
   assign pick = pick_ns || pick_fol;
-  assign pick_beat = pick_ns ? ns_q : fol_q;
+  assign pick_beat = pick_ns ? ns_beat : fol_q;
   assign pick_id = owner_q[pick_beat];
   assign pick_last = last_q[pick_beat];
   assign pick_resp = beat_resp_q[pick_beat];
@@ -352,7 +391,7 @@ module sbm_axi_port_read
       p2_last_q  <= 1'b0;
       p2_resp_q  <= '0;
     end else begin
-      p1_valid_q <= pick;
+      p1_valid_q <= pick && !pick_cut;
       if (pick) begin
         p1_beat_q <= pick_beat;
         p1_id_q   <= pick_id;
@@ -373,19 +412,36 @@ module sbm_axi_port_read
   assign port_rr_read_pc    = p1_beat_q[BEAT_W-1-:PC_W];
   assign port_rr_read_slot  = p1_beat_q[RBUF_SLOT_W-1:0];
 
-  assign r_push = p2_valid_q;
+  r_entry_t r_new;
+
+  assign r_push = p2_valid_q || pick_cut;
   assign r_pop  = axi_rvalid && axi_rready;
   assign r_head = r_fifo_q[r_rd_ptr_q];
 
-  always_ff @(posedge clk) begin
-    if (r_push) begin
-      r_fifo_q[r_wr_ptr_q] <= '{
+  // A cut beat enters only while the buffer path is empty, so the two never meet
+  always_comb begin
+    if (pick_cut) begin
+      r_new = '{
+          data: rr_fill_data[cut_pc],
+          id: pick_id,
+          resp: pick_resp,
+          last: pick_last,
+          beat: pick_beat
+      };
+    end else begin
+      r_new = '{
           data: (p2_resp_q == AXI_RESP_OKAY) ? rr_port_read_data : '0,
           id: p2_id_q,
           resp: p2_resp_q,
           last: p2_last_q,
           beat: p2_beat_q
       };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_push) begin
+      r_fifo_q[r_wr_ptr_q] <= r_new;
     end
   end
 

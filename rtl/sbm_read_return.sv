@@ -12,6 +12,7 @@ module sbm_read_return
     output logic      [   NUM_PC-1:0][            1:0]                  rr_fwd_credit,
     output logic      [NUM_PORTS-1:0][     NUM_PC-1:0]                  rr_fill_valid,
     output logic      [NUM_PORTS-1:0][     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
+    output logic      [NUM_PORTS-1:0][     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data,
     input  logic      [NUM_PORTS-1:0]                                   port_rr_read_valid,
     input  logic      [NUM_PORTS-1:0][       PC_W-1:0]                  port_rr_read_pc,
     input  logic      [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]                  port_rr_read_slot,
@@ -24,6 +25,7 @@ module sbm_read_return
   logic [NUM_PC-1:0][NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_rd_data;
   logic [NUM_PC-1:0][NUM_PORTS-1:0]                  fill_valid;
   logic [NUM_PC-1:0][NUM_PORTS-1:0][RBUF_SLOT_W-1:0] fill_slot;
+  logic [NUM_PC-1:0][NUM_PORTS-1:0][ AXI_DATA_W-1:0] fill_data;
 
   // PSEUDO-CHANNELS
   for (genvar c = 0; c < NUM_PC; c++) begin : g_pc
@@ -38,6 +40,7 @@ module sbm_read_return
         .rr_fwd_credit   (rr_fwd_credit[c]),
         .rr_fill_valid   (fill_valid[c]),
         .rr_fill_slot    (fill_slot[c]),
+        .rr_fill_data    (fill_data[c]),
         .ram_wr_en       (ram_wr_en[c]),
         .ram_wr_slot     (ram_wr_slot[c]),
         .ram_wr_data     (ram_wr_data[c])
@@ -75,6 +78,7 @@ module sbm_read_return
       // still follows the write. A checker asserts it.
       assign rr_fill_valid[p][c] = fill_valid[c][p];
       assign rr_fill_slot[p][c]  = fill_slot[c][p];
+      assign rr_fill_data[p][c]  = fill_data[c][p];
     end
 
     assign rr_port_read_data[p] = ram_rd_data[read_pc_q][p];

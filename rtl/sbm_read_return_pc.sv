@@ -12,6 +12,7 @@ module sbm_read_return_pc
     output logic      [           1:0]                  rr_fwd_credit,
     output logic      [ NUM_PORTS-1:0]                  rr_fill_valid,
     output logic      [ NUM_PORTS-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
+    output logic      [ NUM_PORTS-1:0][ AXI_DATA_W-1:0] rr_fill_data,
     output logic      [ NUM_PORTS-1:0]                  ram_wr_en,
     output logic      [ NUM_PORTS-1:0][RBUF_SLOT_W-1:0] ram_wr_slot,
     output logic      [ NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_wr_data
@@ -325,6 +326,10 @@ module sbm_read_return_pc
     assign lane1_fill = tag_pop && tag_head[1].valid && (tag_head[1].port == PORT_W'(p));
     assign rr_fill_valid[p] = lane0_fill || lane1_fill;
     assign rr_fill_slot[p] = lane0_fill ? tag_head[0].slot : (lane1_fill ? tag_head[1].slot : '0);
+
+    // Cut-through data, selected by the registered tag alone to keep it off the pop logic
+    assign rr_fill_data[p] = (tag_head[0].valid && (tag_head[0].port == PORT_W'(p))) ?
+        lane_data[0] : lane_data[1];
   end
 
   // RETURN BUFFER WRITE

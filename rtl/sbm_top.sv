@@ -169,6 +169,7 @@ module sbm_top
   logic       [NUM_PORTS-1:0]                               port_wr_ready;
   logic       [NUM_PORTS-1:0][   NUM_PC-1:0]                rr_fill_valid;
   logic       [NUM_PORTS-1:0][   NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
+  logic       [NUM_PORTS-1:0][   NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data;
   logic       [NUM_PORTS-1:0]                               port_rr_read_valid;
   logic       [NUM_PORTS-1:0][     PC_W-1:0]                port_rr_read_pc;
   logic       [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]              port_rr_read_slot;
@@ -222,6 +223,7 @@ module sbm_top
         .port_wr_ready      (port_wr_ready[p]),
         .rr_fill_valid      (rr_fill_valid[p]),
         .rr_fill_slot       (rr_fill_slot[p]),
+        .rr_fill_data       (rr_fill_data[p]),
         .port_rr_read_valid (port_rr_read_valid[p]),
         .port_rr_read_pc    (port_rr_read_pc[p]),
         .port_rr_read_slot  (port_rr_read_slot[p]),
@@ -381,6 +383,7 @@ module sbm_top
       .rr_fwd_credit      (rr_fwd_credit),
       .rr_fill_valid      (rr_fill_valid),
       .rr_fill_slot       (rr_fill_slot),
+      .rr_fill_data       (rr_fill_data),
       .port_rr_read_valid (port_rr_read_valid),
       .port_rr_read_pc    (port_rr_read_pc),
       .port_rr_read_slot  (port_rr_read_slot),

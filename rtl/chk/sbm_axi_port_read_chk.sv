@@ -21,7 +21,11 @@ module sbm_axi_port_read_chk
     input logic                                          pick,
     input logic [         AXI_ID_W-1:0]                  pick_id,
     input logic                                          fol_valid_q,
-    input logic [ PC_W+RBUF_SLOT_W-1:0]                  fol_q
+    input logic [ PC_W+RBUF_SLOT_W-1:0]                  fol_q,
+    input logic [ PC_W+RBUF_SLOT_W-1:0]                  pick_beat,
+    input logic                                          pick_cut,
+    input logic                                          p1_valid_q,
+    input logic                                          p2_valid_q
 );
 
   default clocking cb @(posedge clk);
@@ -75,6 +79,25 @@ module sbm_axi_port_read_chk
   a_cursor_resume :
   assert property (resume |=> fol_valid_q && (fol_q == $past(rsv_beat)))
   else $error("axi_port: new beat of ID %0d did not join the waiting cursor", $past(rsv_id));
+
+  // CUT-THROUGH
+  logic [PC_W-1:0] pick_pc;
+  logic [RBUF_SLOT_W-1:0] pick_slot;
+
+  assign pick_pc   = pick_beat[PC_W+RBUF_SLOT_W-1-:PC_W];
+  assign pick_slot = pick_beat[RBUF_SLOT_W-1:0];
+
+  a_pick_filled :
+  assert property (pick |-> filled_q[pick_beat] || pick_cut)
+  else $error("axi_port: beat %0d picked for R before its fill", pick_beat);
+
+  a_cut_announced :
+  assert property (pick_cut |-> pick && rr_fill_valid[pick_pc] && (rr_fill_slot[pick_pc] == pick_slot))
+  else $error("axi_port: beat %0d cut through without its fill", pick_beat);
+
+  a_cut_buffer_idle :
+  assert property (pick_cut |-> !p1_valid_q && !p2_valid_q)
+  else $error("axi_port: beat %0d cut through while a buffer read is in flight", pick_beat);
 
 endmodule
 

@@ -27,6 +27,9 @@ module sbm_read_return_chk
 
       assign read_here = port_rr_read_valid[p] && (port_rr_read_pc[p] == PC_W'(c));
 
+      // A beat that cuts through to R is never read from the buffer, so a slot can be filled again
+      // without a read. The port checker asserts that every fill lands on a reserved slot that
+      // awaits data.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           filled_q <= '0;
@@ -49,6 +52,9 @@ module sbm_read_return_chk
         end else begin
           if (read_here) begin
             written_q[port_rr_read_slot[p]] <= 1'b0;
+          end
+          if (rr_fill_valid[p][c]) begin
+            written_q[rr_fill_slot[p][c]] <= 1'b0;
           end
           if (ram_wr_en[c][p]) begin
             written_q[ram_wr_slot[c][p]] <= 1'b1;
@@ -73,17 +79,6 @@ module sbm_read_return_chk
             p,
             c,
             port_rr_read_slot[p]
-        );
-
-      a_fill_once :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        rr_fill_valid[p][c] |-> !filled_q[rr_fill_slot[p][c]])
-      else
-        $error(
-            "read return: port %0d PC%0d slot %0d filled twice without a read",
-            p,
-            c,
-            rr_fill_slot[p][c]
         );
 
       a_read_filled :

@@ -58,6 +58,7 @@ module tb_axi_port;
   logic                                          port_wr_ready;
   logic       [     NUM_PC-1:0]                  rr_fill_valid;
   logic       [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
+  logic       [     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data;
   logic                                          port_rr_read_valid;
   logic       [       PC_W-1:0]                  port_rr_read_pc;
   logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot;
@@ -111,6 +112,7 @@ module tb_axi_port;
       .port_wr_ready     (port_wr_ready),
       .rr_fill_valid     (rr_fill_valid),
       .rr_fill_slot      (rr_fill_slot),
+      .rr_fill_data      (rr_fill_data),
       .port_rr_read_valid(port_rr_read_valid),
       .port_rr_read_pc   (port_rr_read_pc),
       .port_rr_read_slot (port_rr_read_slot),
@@ -219,6 +221,8 @@ module tb_axi_port;
   longint rd_grants;
   longint wr_grants;
   longint r_beats;
+  longint cut_beats;
+  longint cut_held_beats;  // next beat arrived behind a buffer read in flight
   longint rd_first_grant;
   longint rd_last_grant;
   longint wr_first_grant;
@@ -421,6 +425,7 @@ module tb_axi_port;
 
   always @(posedge clk) begin
     rr_fill_valid <= '0;
+    for (int c = 0; c < NUM_PC; c++) rr_fill_data[c] <= {8{$urandom}};
     if (!rst_n) begin
       for (int c = 0; c < NUM_PC; c++) begin
         fill_pending[c].delete();
@@ -466,11 +471,24 @@ module tb_axi_port;
           pick = ready_idx[$urandom_range(ready_idx.size()-1, 0)];
           rr_fill_valid[c] <= 1'b1;
           rr_fill_slot[c]  <= fill_pending[c][pick].slot;
+          rr_fill_data[c]  <= fill_pending[c][pick].data;
           rb_data[c][fill_pending[c][pick].slot] = fill_pending[c][pick].data;
           rb_filled[c][fill_pending[c][pick].slot] = 1;
           rb_fill_cycle[c][fill_pending[c][pick].slot] = cycle + 1;
           fill_pending[c].delete(pick);
         end
+      end
+
+      // The cursor's next beat arrives while a buffer read is still in flight
+      if (u_dut.u_read.fol_valid_q && (|u_dut.u_read.fill_fol) && u_dut.u_read.buffer_busy) begin
+        cut_held_beats++;
+      end
+
+      // A beat cut through to R leaves its slot without a buffer read
+      if (u_dut.u_read.pick_cut) begin
+        cut_beats++;
+        rb_busy[u_dut.u_read.cut_pc][u_dut.u_read.pick_beat[RBUF_SLOT_W-1:0]]   = 0;
+        rb_filled[u_dut.u_read.cut_pc][u_dut.u_read.pick_beat[RBUF_SLOT_W-1:0]] = 0;
       end
 
       // Port read, data one cycle later
@@ -856,6 +874,8 @@ module tb_axi_port;
     wr_bursts = 0;
     rd_oldest = 0;
     overtakes = 0;
+    cut_beats = 0;
+    cut_held_beats = 0;
     rd_first_grant = -1;
     wr_first_grant = -1;
     r_first = -1;
@@ -895,6 +915,11 @@ module tb_axi_port;
     reset_phase();
 
     check(overtakes > 100, $sformatf("only %0d bursts overtook an older burst", overtakes));
+    check(cut_beats > 100, $sformatf("only %0d beats cut through to R", cut_beats));
+    check(cut_held_beats > 10, $sformatf(
+          "only %0d next beats arrived behind a buffer read", cut_held_beats));
+    $display("axi_port: %0d beats cut through to R, %0d next beats held behind a buffer read",
+             cut_beats, cut_held_beats);
     $display("axi_port: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "axi_port failed");
     $finish;

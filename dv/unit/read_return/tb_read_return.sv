@@ -22,6 +22,7 @@ module tb_read_return;
   logic      [   NUM_PC-1:0][            1:0]                  rr_fwd_credit;
   logic      [NUM_PORTS-1:0][     NUM_PC-1:0]                  rr_fill_valid;
   logic      [NUM_PORTS-1:0][     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
+  logic      [NUM_PORTS-1:0][     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data;
   logic      [NUM_PORTS-1:0]                                   port_rr_read_valid;
   logic      [NUM_PORTS-1:0][       PC_W-1:0]                  port_rr_read_pc;
   logic      [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]                  port_rr_read_slot;
@@ -38,6 +39,7 @@ module tb_read_return;
       .rr_fwd_credit     (rr_fwd_credit),
       .rr_fill_valid     (rr_fill_valid),
       .rr_fill_slot      (rr_fill_slot),
+      .rr_fill_data      (rr_fill_data),
       .port_rr_read_valid(port_rr_read_valid),
       .port_rr_read_pc   (port_rr_read_pc),
       .port_rr_read_slot (port_rr_read_slot),
@@ -230,6 +232,13 @@ module tb_read_return;
         if (head.valid[l]) begin
           check(seen[head.port[l]] && rr_fill_slot[head.port[l]][c] == head.slot[l], $sformatf(
                 "PC%0d lane %0d fill of port %0d slot %0d missing or out of order",
+                c,
+                l,
+                head.port[l],
+                head.slot[l]
+                ));
+          check(rr_fill_data[head.port[l]][c] == head.data[l], $sformatf(
+                "PC%0d lane %0d cut-through data of port %0d slot %0d mismatch",
                 c,
                 l,
                 head.port[l],
