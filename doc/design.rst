@@ -34,6 +34,7 @@ Unit                      Instances  Owns
 ``sbm_counters``          1          Event and cycle counters behind the registers
 ``sbm_dfi_mux``           1          Places both pseudo-channels on the four DFI phases
 ``sbm_ram_1r1w``          many       RAM wrapper, flops or register-file macros
+``sbm_regfile_2w2r``      2          Register-file wrapper of flops, two write and two read ports
 ========================  =========  ==============================================================
 
 Data flow
@@ -213,6 +214,12 @@ t+4    Read data written to the port's R FIFO
 t+5    R valid
 =====  ===============================================================================
 
+Forwarded blocks wait in a 16-entry buffer behind ``sbm_regfile_2w2r``, a flop register file with
+two write and two read ports. The first forwarded read of an issue cycle is written through port 0
+and the second through port 1, at consecutive entries, and the two lanes of the oldest issue cycle
+read their blocks through the two read ports. The wrapper's checker asserts that the two writes of
+a cycle never meet on one entry.
+
 Init and power sequencer
 ------------------------
 
@@ -242,7 +249,7 @@ Array                     Per PC         Implementation
 ========================  =============  ================================================
 Write data buffer         128 x 288      2 copies x 2 banks of 64 x 288, 1R1W macros
 Read return buffer        256 x 256      4 port banks of 64 x 256, 1R1W macros
-Forward data buffer       16 x 256       Flops
+Forward data buffer       16 x 256       Flops, 2W2R register-file wrapper
 Read queue payload        64 x 13        4 copies (2 lanes x 2 issue slots), RAM wrapper
 Write queue payload       64 x 6         8 copies (2 lanes x 4 read ports), RAM wrapper
 Masks, lists              under 4 Kbit   Flops

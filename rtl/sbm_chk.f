@@ -1,6 +1,7 @@
 rtl/chk/sbm_bank_timing_chk.sv
 rtl/chk/sbm_refresh_chk.sv
 rtl/chk/sbm_ram_1r1w_chk.sv
+rtl/chk/sbm_regfile_2w2r_chk.sv
 rtl/chk/sbm_reorder_cam_chk.sv
 rtl/chk/sbm_read_queue_chk.sv
 rtl/chk/sbm_write_queue_chk.sv

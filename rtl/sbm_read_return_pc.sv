@@ -69,46 +69,50 @@ module sbm_read_return_pc
   end
 
   // FORWARD DATA FIFO
-  logic [AXI_DATA_W-1:0] fwd_mem_q[RR_FWD_DEPTH];
-  logic [RR_FWD_DEPTH-1:0] fwd_wr_sel_q;  // one-hot write pointer
+  logic [FWD_PTR_W-1:0] fwd_wr_ptr_q;
   logic [FWD_PTR_W-1:0] fwd_rd_ptr_q;
   logic [FWD_COUNT_W-1:0] fwd_count_q;
   logic [COL_SLOTS-1:0] fwd_push;
   logic [1:0] fwd_push_count;
   logic [1:0] fwd_pop_count;
-  logic [RR_FWD_DEPTH-1:0] fwd_wr_sel_next;
-  logic [RR_FWD_DEPTH-1:0] fwd_wr_sel_after;
-  logic [RR_FWD_DEPTH-1:0] fwd_wr_en;
-  logic [AXI_DATA_W-1:0] fwd_first_data;
+  logic [COL_SLOTS-1:0] fwd_wr_en;
+  logic [COL_SLOTS-1:0][FWD_PTR_W-1:0] fwd_wr_addr;
+  logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] fwd_wr_data;
+  logic [COL_SLOTS-1:0][FWD_PTR_W-1:0] fwd_rd_addr;
+  logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] fwd_rd_data;
 
   assign fwd_push[0] = pc_rd_issue[0].valid && pc_rd_issue[0].fwd;
   assign fwd_push[1] = pc_rd_issue[1].valid && pc_rd_issue[1].fwd;
   assign fwd_push_count = 2'(fwd_push[0]) + 2'(fwd_push[1]);
 
-  // Keep the write pointer one-hot. An entry's data select is then a flop and its enable two
-  // gates from the issue, because that enable drives all 256 flops of the entry.
-  assign fwd_wr_sel_next = {fwd_wr_sel_q[RR_FWD_DEPTH-2:0], fwd_wr_sel_q[RR_FWD_DEPTH-1]};
-  assign fwd_wr_sel_after = {fwd_wr_sel_q[RR_FWD_DEPTH-3:0], fwd_wr_sel_q[RR_FWD_DEPTH-1-:2]};
-  assign fwd_wr_en = (fwd_wr_sel_q & {RR_FWD_DEPTH{fwd_push != '0}})
-      | (fwd_wr_sel_next & {RR_FWD_DEPTH{fwd_push == '1}});
-  assign fwd_first_data = fwd_push[0] ? pc_fwd_data[0] : pc_fwd_data[1];
+  // Write port 0 takes the first forwarded block of the cycle and port 1 the second
+  assign fwd_wr_en[0] = fwd_push != '0;
+  assign fwd_wr_en[1] = fwd_push == '1;
+  assign fwd_wr_addr[0] = fwd_wr_ptr_q;
+  assign fwd_wr_addr[1] = fwd_wr_ptr_q + FWD_PTR_W'(1);
+  assign fwd_wr_data[0] = fwd_push[0] ? pc_fwd_data[0] : pc_fwd_data[1];
+  assign fwd_wr_data[1] = pc_fwd_data[1];
 
-  for (genvar i = 0; i < RR_FWD_DEPTH; i++) begin : g_fwd_entry
-    always_ff @(posedge clk) begin
-      if (fwd_wr_en[i]) begin
-        fwd_mem_q[i] <= fwd_wr_sel_q[i] ? fwd_first_data : pc_fwd_data[1];
-      end
-    end
-  end
+  sbm_regfile_2w2r #(
+      .DEPTH(RR_FWD_DEPTH),
+      .WIDTH(AXI_DATA_W)
+  ) u_fwd_buffer (
+      .clk    (clk),
+      .wr_en  (fwd_wr_en),
+      .wr_addr(fwd_wr_addr),
+      .wr_data(fwd_wr_data),
+      .rd_addr(fwd_rd_addr),
+      .rd_data(fwd_rd_data)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_wr_sel_q <= RR_FWD_DEPTH'(1);
+      fwd_wr_ptr_q <= '0;
       fwd_rd_ptr_q <= '0;
       fwd_count_q  <= '0;
     end else begin
       if (fwd_push_count != 2'd0) begin
-        fwd_wr_sel_q <= (fwd_push_count == 2'd1) ? fwd_wr_sel_next : fwd_wr_sel_after;
+        fwd_wr_ptr_q <= fwd_wr_ptr_q + FWD_PTR_W'(fwd_push_count);
       end
       if (fwd_pop_count != 2'd0) begin
         fwd_rd_ptr_q <= fwd_rd_ptr_q + FWD_PTR_W'(fwd_pop_count);
@@ -245,7 +249,6 @@ module sbm_read_return_pc
   logic [BEAT_COUNT_W-1:0] beat_ready_count;
   logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] dram_beat;
   logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] lane_data;
-  logic [FWD_PTR_W-1:0] lane1_fwd_ptr;
 
   assign lane_dram[0] = tag_head[0].valid && !tag_head[0].fwd;
   assign lane_dram[1] = tag_head[1].valid && !tag_head[1].fwd;
@@ -269,9 +272,10 @@ module sbm_read_return_pc
     endcase
   end
 
-  assign lane1_fwd_ptr = fwd_rd_ptr_q + FWD_PTR_W'(lane_fwd[0]);
-  assign lane_data[0]  = tag_head[0].fwd ? fwd_mem_q[fwd_rd_ptr_q] : dram_beat[0];
-  assign lane_data[1]  = tag_head[1].fwd ? fwd_mem_q[lane1_fwd_ptr] : dram_beat[lane_dram[0]];
+  assign fwd_rd_addr[0] = fwd_rd_ptr_q;
+  assign fwd_rd_addr[1] = fwd_rd_ptr_q + FWD_PTR_W'(lane_fwd[0]);
+  assign lane_data[0]   = tag_head[0].fwd ? fwd_rd_data[0] : dram_beat[0];
+  assign lane_data[1]   = tag_head[1].fwd ? fwd_rd_data[1] : dram_beat[lane_dram[0]];
 
   logic [COL_SLOTS-1:0] fill_valid_q;
   logic [COL_SLOTS-1:0][PORT_W-1:0] fill_port_q;

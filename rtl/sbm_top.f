@@ -1,6 +1,7 @@
 rtl/sbm_pkg.sv
 rtl/sbm_rst_sync.sv
 rtl/sbm_ram_1r1w.sv
+rtl/sbm_regfile_2w2r.sv
 rtl/sbm_counters.sv
 rtl/sbm_regs.sv
 rtl/sbm_init_power.sv

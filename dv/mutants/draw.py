@@ -28,6 +28,7 @@ FILE_TESTS = {
     "rtl/sbm_port_arb.sv": "unit/port_arb",
     "rtl/sbm_read_return.sv": "unit/read_return",
     "rtl/sbm_read_return_pc.sv": "unit/read_return",
+    "rtl/sbm_regfile_2w2r.sv": "unit/read_return",
     "rtl/sbm_reorder_cam.sv": "unit/reorder_cam",
     "rtl/sbm_read_queue.sv": "unit/queues",
     "rtl/sbm_write_queue.sv": "unit/queues",

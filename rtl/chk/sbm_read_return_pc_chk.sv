@@ -20,7 +20,6 @@ module sbm_read_return_pc_chk
     input logic                         tag_push,
     input logic                         tag_pop,
     input rd_issue_t [   COL_SLOTS-1:0] tag_head,
-    input logic      [RR_FWD_DEPTH-1:0] fwd_wr_sel,
     input logic      [ FWD_COUNT_W-1:0] fwd_count,
     input logic      [             1:0] fwd_push_count,
     input logic      [             1:0] fwd_pop_count,
@@ -93,10 +92,6 @@ module sbm_read_return_pc_chk
     <= COUNT_W'(RR_FWD_DEPTH))
   else $error("%m: forward FIFO overflow");
 
-  a_fwd_wr_sel_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot(fwd_wr_sel))
-  else $error("%m: forward FIFO write pointer not one-hot");
-
   a_fwd_data_with_tag :
   assert property (@(posedge clk) disable iff (!rst_n) fwd_count >= FWD_COUNT_W'(fwd_pop_count))
   else $error("%m: forwarded read written out before its data");
@@ -143,7 +138,6 @@ bind sbm_read_return_pc sbm_read_return_pc_chk #(
     .tag_push        (tag_push),
     .tag_pop         (tag_pop),
     .tag_head        (tag_head),
-    .fwd_wr_sel      (fwd_wr_sel_q),
     .fwd_count       (fwd_count_q),
     .fwd_push_count  (fwd_push_count),
     .fwd_pop_count   (fwd_pop_count),
