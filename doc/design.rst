@@ -214,6 +214,17 @@ t+4    Read data written to the port's R FIFO
 t+5    R valid
 =====  ===============================================================================
 
+With ECC on, every captured phase goes through two SEC-DED decoders (``sbm_ecc_decode``), one per
+64-bit word, in the cycle after capture and before packing, so the corrected data feeds the beat
+FIFO, the return buffer and the cut-through alike and the decoder adds no cycle. The result of each
+word (correctable, uncorrectable, syndrome) travels with its half and its beat through the beat
+FIFO. At write-out a lane's uncorrectable flag goes to the port with the fill notification, and the
+port keeps it beside the beat, so the beat leaves on R with SLVERR and the data as read, whichever
+path it takes. Each word with an error raises one event lane (two column slots of four words per
+pseudo-channel), registered once and carrying the bank, row and column that the tag FIFO holds for
+the read. Forwarded blocks take no part in decoding. With ECC off the decoders are bypassed and
+every flag is zero.
+
 Forwarded blocks wait in a 16-entry buffer behind ``sbm_regfile_2w2r``, a flop register file with
 two write and two read ports. The first forwarded read of an issue cycle is written through port 0
 and the second through port 1, at consecutive entries, and the two lanes of the oldest issue cycle

@@ -1196,7 +1196,8 @@ Payload read, command            1       Payload read and command register of th
 DFI command register             1       Every command leaves the block from a flop
 Read latency (RL)                6       24 CK in the DRAM
 DFI capture and cut-through      1       Read data is registered once on arrival. In the next
-                                         cycle its phases are packed two to a beat, the oldest
+                                         cycle the SEC-DED decoder checks each 64-bit word (with
+                                         ECC on), the phases are packed two to a beat, the oldest
                                          issue cycle leaves with its fill notice, and a beat that
                                          is its port's next beat under the R rules is written into
                                          the R FIFO at once

@@ -20,6 +20,7 @@ module sbm_axi_port_read
     input  logic       [     NUM_PC-1:0]                  rr_fill_valid,
     input  logic       [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
     input  logic       [     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data,
+    input  logic       [     NUM_PC-1:0]                  rr_fill_err,
     output logic                                          port_rr_read_valid,
     output logic       [       PC_W-1:0]                  port_rr_read_pc,
     output logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot,
@@ -378,6 +379,30 @@ module sbm_axi_port_read
   end
 
   // R DATA
+  // A beat whose data had an uncorrectable error returns SLVERR with the data as read. The flag
+  // comes with the fill and waits beside the beat until the pick.
+  logic [BEATS-1:0] ecc_err_q;
+  logic             pick_err;
+  logic             p1_err_q;
+  logic             p2_err_q;
+
+  assign pick_err = pick_cut ? rr_fill_err[cut_pc] : ecc_err_q[pick_beat];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_err_q <= '0;
+      p1_err_q  <= 1'b0;
+      p2_err_q  <= 1'b0;
+    end else begin
+      if (rsv) ecc_err_q[rsv_beat] <= 1'b0;
+      for (int c = 0; c < NUM_PC; c++) begin
+        if (rr_fill_valid[c]) ecc_err_q[{PC_W'(c), rr_fill_slot[c]}] <= rr_fill_err[c];
+      end
+      if (pick) p1_err_q <= pick_err;
+      if (p1_valid_q) p2_err_q <= p1_err_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
@@ -424,7 +449,7 @@ module sbm_axi_port_read
       r_new = '{
           data: rr_fill_data[cut_pc],
           id: pick_id,
-          resp: pick_resp,
+          resp: pick_err ? AXI_RESP_SLVERR : pick_resp,
           last: pick_last,
           beat: pick_beat
       };
@@ -432,7 +457,7 @@ module sbm_axi_port_read
       r_new = '{
           data: (p2_resp_q == AXI_RESP_OKAY) ? rr_port_read_data : '0,
           id: p2_id_q,
-          resp: p2_resp_q,
+          resp: p2_err_q ? AXI_RESP_SLVERR : p2_resp_q,
           last: p2_last_q,
           beat: p2_beat_q
       };

@@ -2,20 +2,24 @@
 module sbm_read_return_pc
   import sbm_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  rd_issue_t [ COL_SLOTS-1:0]                  pc_rd_issue,
-    input  logic      [ COL_SLOTS-1:0][ AXI_DATA_W-1:0] pc_fwd_data,
-    input  logic      [NUM_PHASES-1:0]                  mux_rddata_valid,
-    input  logic      [NUM_PHASES-1:0][ DFI_DATA_W-1:0] mux_rddata,
-    output logic      [           1:0]                  rr_tag_credit,
-    output logic      [           1:0]                  rr_fwd_credit,
-    output logic      [ NUM_PORTS-1:0]                  rr_fill_valid,
-    output logic      [ NUM_PORTS-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
-    output logic      [ NUM_PORTS-1:0][ AXI_DATA_W-1:0] rr_fill_data,
-    output logic      [ NUM_PORTS-1:0]                  ram_wr_en,
-    output logic      [ NUM_PORTS-1:0][RBUF_SLOT_W-1:0] ram_wr_slot,
-    output logic      [ NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_wr_data
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         cfg_ecc_enable,
+    input  rd_issue_t  [ COL_SLOTS-1:0]                  pc_rd_issue,
+    input  logic       [ COL_SLOTS-1:0][ AXI_DATA_W-1:0] pc_fwd_data,
+    input  logic       [NUM_PHASES-1:0]                  mux_rddata_valid,
+    input  logic       [NUM_PHASES-1:0][ DFI_DATA_W-1:0] mux_rddata,
+    input  logic       [NUM_PHASES-1:0][  DFI_ECC_W-1:0] mux_rddata_ecc,
+    output logic       [           1:0]                  rr_tag_credit,
+    output logic       [           1:0]                  rr_fwd_credit,
+    output logic       [ NUM_PORTS-1:0]                  rr_fill_valid,
+    output logic       [ NUM_PORTS-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
+    output logic       [ NUM_PORTS-1:0][ AXI_DATA_W-1:0] rr_fill_data,
+    output logic       [ NUM_PORTS-1:0]                  rr_fill_err,
+    output ecc_event_t [ECC_EVENTS-1:0]                  rr_ecc_event,
+    output logic       [ NUM_PORTS-1:0]                  ram_wr_en,
+    output logic       [ NUM_PORTS-1:0][RBUF_SLOT_W-1:0] ram_wr_slot,
+    output logic       [ NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_wr_data
 );
 
   localparam int unsigned TAG_PTR_W = $clog2(RR_TAG_DEPTH);
@@ -30,10 +34,42 @@ module sbm_read_return_pc
   localparam int unsigned HALVES = NUM_PHASES + 1;  // a held half and four phases
   localparam int unsigned HALF_COUNT_W = $clog2(HALVES + 1);
 
+  typedef struct packed {
+    logic                   correctable;
+    logic                   uncorrectable;
+    logic [ECC_CHECK_W-1:0] syndrome;
+  } word_check_t;
+
+  typedef word_check_t [ECC_PHASE_WORDS-1:0] half_check_t;
+  typedef word_check_t [ECC_BLOCK_WORDS-1:0] beat_check_t;
+
+  typedef struct packed {
+    half_check_t           check;
+    logic [DFI_DATA_W-1:0] data;
+  } half_t;
+
   // TAG FIFO
   // One entry per issue cycle holds both column slots, so the reads of one issue cycle are
-  // written to the return buffer together and always in different port partitions.
-  rd_issue_t [COL_SLOTS-1:0] tag_mem_q[RR_TAG_DEPTH];
+  // written to the return buffer together and always in different port partitions. The DRAM
+  // address of each read, kept only for the error events, is held in an array of its own so that
+  // neither array passes the size at which synthesis expects a RAM.
+  typedef struct packed {
+    logic                   valid;
+    logic                   fwd;
+    logic [PORT_W-1:0]      port;
+    logic [RBUF_SLOT_W-1:0] slot;
+  } tag_t;
+
+  typedef struct packed {
+    bank_t bank;
+    row_t  row;
+    col_t  col;
+  } tag_addr_t;
+
+  tag_t [COL_SLOTS-1:0] tag_mem_q[RR_TAG_DEPTH];
+  tag_addr_t [COL_SLOTS-1:0] tag_addr_mem_q[RR_TAG_DEPTH];
+  tag_t [COL_SLOTS-1:0] tag_in;
+  tag_addr_t [COL_SLOTS-1:0] tag_addr_in;
   logic [TAG_PTR_W-1:0] tag_wr_ptr_q;
   logic [TAG_PTR_W-1:0] tag_rd_ptr_q;
   logic [TAG_COUNT_W-1:0] tag_count_q;
@@ -42,11 +78,34 @@ module sbm_read_return_pc
   rd_issue_t [COL_SLOTS-1:0] tag_head;
 
   assign tag_push = pc_rd_issue[0].valid || pc_rd_issue[1].valid;
-  assign tag_head = tag_mem_q[tag_rd_ptr_q];
+
+  for (genvar l = 0; l < COL_SLOTS; l++) begin : g_tag_lane
+    assign tag_in[l] = '{
+            valid: pc_rd_issue[l].valid,
+            fwd: pc_rd_issue[l].fwd,
+            port: pc_rd_issue[l].port,
+            slot: pc_rd_issue[l].slot
+        };
+    assign tag_addr_in[l] = '{
+            bank: pc_rd_issue[l].bank,
+            row: pc_rd_issue[l].row,
+            col: pc_rd_issue[l].col
+        };
+    assign tag_head[l] = '{
+            valid: tag_mem_q[tag_rd_ptr_q][l].valid,
+            fwd: tag_mem_q[tag_rd_ptr_q][l].fwd,
+            port: tag_mem_q[tag_rd_ptr_q][l].port,
+            slot: tag_mem_q[tag_rd_ptr_q][l].slot,
+            bank: tag_addr_mem_q[tag_rd_ptr_q][l].bank,
+            row: tag_addr_mem_q[tag_rd_ptr_q][l].row,
+            col: tag_addr_mem_q[tag_rd_ptr_q][l].col
+        };
+  end
 
   always_ff @(posedge clk) begin
     if (tag_push) begin
-      tag_mem_q[tag_wr_ptr_q] <= pc_rd_issue;
+      tag_mem_q[tag_wr_ptr_q] <= tag_in;
+      tag_addr_mem_q[tag_wr_ptr_q] <= tag_addr_in;
     end
   end
 
@@ -126,6 +185,7 @@ module sbm_read_return_pc
   // DFI READ DATA CAPTURE
   logic [NUM_PHASES-1:0] dfi_valid_q;
   logic [NUM_PHASES-1:0][DFI_DATA_W-1:0] dfi_data_q;
+  logic [NUM_PHASES-1:0][DFI_ECC_W-1:0] dfi_ecc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,7 +199,37 @@ module sbm_read_return_pc
     always_ff @(posedge clk) begin
       if (mux_rddata_valid[j]) begin
         dfi_data_q[j] <= mux_rddata[j];
+        dfi_ecc_q[j]  <= mux_rddata_ecc[j];
       end
+    end
+  end
+
+  // SEC-DED DECODE
+  // Each captured phase holds two codewords. With ECC off the data passes unchanged and no error
+  // is reported.
+  half_t [NUM_PHASES-1:0] phase_half;
+
+  for (genvar j = 0; j < NUM_PHASES; j++) begin : g_decode
+    for (genvar w = 0; w < ECC_PHASE_WORDS; w++) begin : g_word
+      logic [ECC_DATA_W-1:0] corrected;
+      logic [ECC_CHECK_W-1:0] syndrome;
+      logic correctable;
+      logic uncorrectable;
+
+      sbm_ecc_decode u_decode (
+          .data          (dfi_data_q[j][w*ECC_DATA_W+:ECC_DATA_W]),
+          .check         (dfi_ecc_q[j][w*ECC_CHECK_W+:ECC_CHECK_W]),
+          .data_corrected(corrected),
+          .syndrome      (syndrome),
+          .correctable   (correctable),
+          .uncorrectable (uncorrectable)
+      );
+
+      assign phase_half[j].data[w*ECC_DATA_W+:ECC_DATA_W] = cfg_ecc_enable ?
+          corrected : dfi_data_q[j][w*ECC_DATA_W+:ECC_DATA_W];
+      assign phase_half[j].check[w] = cfg_ecc_enable ?
+          '{correctable: correctable, uncorrectable: uncorrectable, syndrome: syndrome}
+          : '0;
     end
   end
 
@@ -147,12 +237,13 @@ module sbm_read_return_pc
   // Valid phases are packed behind the half held from the last cycle. Every two halves make a
   // beat, low bytes first, and an odd half is held for the next cycle.
   logic half_valid_q;
-  logic [DFI_DATA_W-1:0] half_data_q;
+  half_t half_held_q;
   logic [NUM_PHASES-1:0][HALF_COUNT_W-1:0] half_pos;
   logic [HALF_COUNT_W-1:0] half_count;
-  logic [HALVES-1:0][DFI_DATA_W-1:0] half_list;
+  half_t [HALVES-1:0] half_list;
   logic [1:0] beat_push_count;
   logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] beat_push_data;
+  beat_check_t [COL_SLOTS-1:0] beat_push_check;
 
   always_comb begin
     half_count = HALF_COUNT_W'(half_valid_q);
@@ -164,19 +255,21 @@ module sbm_read_return_pc
 
   always_comb begin
     half_list = '0;
-    half_list[0] = half_valid_q ? half_data_q : '0;
+    half_list[0] = half_valid_q ? half_held_q : '0;
     for (int k = 0; k < HALVES; k++) begin
       for (int j = 0; j < NUM_PHASES; j++) begin
         if (dfi_valid_q[j] && (half_pos[j] == HALF_COUNT_W'(k))) begin
-          half_list[k] = half_list[k] | dfi_data_q[j];
+          half_list[k] = half_list[k] | phase_half[j];
         end
       end
     end
   end
 
-  assign beat_push_count   = 2'(half_count >> 1);
-  assign beat_push_data[0] = {half_list[1], half_list[0]};
-  assign beat_push_data[1] = {half_list[3], half_list[2]};
+  assign beat_push_count    = 2'(half_count >> 1);
+  assign beat_push_data[0]  = {half_list[1].data, half_list[0].data};
+  assign beat_push_data[1]  = {half_list[3].data, half_list[2].data};
+  assign beat_push_check[0] = {half_list[1].check, half_list[0].check};
+  assign beat_push_check[1] = {half_list[3].check, half_list[2].check};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,7 +279,7 @@ module sbm_read_return_pc
     end
   end
 
-  logic [DFI_DATA_W-1:0] half_odd;
+  half_t half_odd;
 
   always_comb begin
     case (half_count)
@@ -198,12 +291,13 @@ module sbm_read_return_pc
 
   always_ff @(posedge clk) begin
     if (half_count[0]) begin
-      half_data_q <= half_odd;
+      half_held_q <= half_odd;
     end
   end
 
   // BEAT FIFO
   logic [AXI_DATA_W-1:0] beat_mem_q[BEAT_DEPTH];
+  beat_check_t beat_check_mem_q[BEAT_DEPTH];
   logic [BEAT_PTR_W-1:0] beat_wr_ptr_q;
   logic [BEAT_PTR_W-1:0] beat_rd_ptr_q;
   logic [BEAT_COUNT_W-1:0] beat_count_q;
@@ -213,9 +307,11 @@ module sbm_read_return_pc
     always_ff @(posedge clk) begin
       if ((beat_push_count != 2'd0) && (beat_wr_ptr_q == BEAT_PTR_W'(i))) begin
         beat_mem_q[i] <= beat_push_data[0];
+        beat_check_mem_q[i] <= beat_push_check[0];
       end else if ((beat_push_count == 2'd2)
                    && (beat_wr_ptr_q + BEAT_PTR_W'(1) == BEAT_PTR_W'(i))) begin
         beat_mem_q[i] <= beat_push_data[1];
+        beat_check_mem_q[i] <= beat_push_check[1];
       end
     end
   end
@@ -249,6 +345,9 @@ module sbm_read_return_pc
   logic [BEAT_COUNT_W-1:0] beat_ready_count;
   logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] dram_beat;
   logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] lane_data;
+  beat_check_t [COL_SLOTS-1:0] dram_check;
+  beat_check_t [COL_SLOTS-1:0] lane_check;
+  logic [COL_SLOTS-1:0] lane_err;
 
   assign lane_dram[0] = tag_head[0].valid && !tag_head[0].fwd;
   assign lane_dram[1] = tag_head[1].valid && !tag_head[1].fwd;
@@ -272,10 +371,34 @@ module sbm_read_return_pc
     endcase
   end
 
+  assign dram_check[0] = (beat_count_q != '0) ? beat_check_mem_q[beat_rd_ptr_q] : beat_push_check[0];
+
+  always_comb begin
+    case (beat_count_q)
+      BEAT_COUNT_W'(0): dram_check[1] = beat_push_check[1];
+      BEAT_COUNT_W'(1): dram_check[1] = beat_push_check[0];
+      default: dram_check[1] = beat_check_mem_q[beat_rd_ptr_q+BEAT_PTR_W'(1)];
+    endcase
+  end
+
   assign fwd_rd_addr[0] = fwd_rd_ptr_q;
   assign fwd_rd_addr[1] = fwd_rd_ptr_q + FWD_PTR_W'(lane_fwd[0]);
   assign lane_data[0]   = tag_head[0].fwd ? fwd_rd_data[0] : dram_beat[0];
   assign lane_data[1]   = tag_head[1].fwd ? fwd_rd_data[1] : dram_beat[lane_dram[0]];
+
+  // Forwarded blocks come from the write buffer and are never decoded
+  assign lane_check[0]  = tag_head[0].fwd ? '0 : dram_check[0];
+  assign lane_check[1]  = tag_head[1].fwd ? '0 : dram_check[lane_dram[0]];
+
+  for (genvar l = 0; l < COL_SLOTS; l++) begin : g_lane_err
+    logic [ECC_BLOCK_WORDS-1:0] word_err;
+
+    for (genvar w = 0; w < ECC_BLOCK_WORDS; w++) begin : g_word
+      assign word_err[w] = lane_check[l][w].uncorrectable;
+    end
+
+    assign lane_err[l] = word_err != '0;
+  end
 
   logic [COL_SLOTS-1:0] fill_valid_q;
   logic [COL_SLOTS-1:0][PORT_W-1:0] fill_port_q;
@@ -320,6 +443,43 @@ module sbm_read_return_pc
   assign rr_tag_credit = tag_credit_q;
   assign rr_fwd_credit = fwd_credit_q;
 
+  // ECC EVENTS
+  // One event lane per word of each column slot, registered once on the way to the registers
+  ecc_event_t [ECC_EVENTS-1:0] ecc_event_q;
+
+  for (genvar l = 0; l < COL_SLOTS; l++) begin : g_event_lane
+    for (genvar w = 0; w < ECC_BLOCK_WORDS; w++) begin : g_word
+      word_check_t word_check;
+      logic        found;
+
+      assign word_check = lane_check[l][w];
+      assign found = tag_pop && tag_head[l].valid &&
+                     (word_check.correctable || word_check.uncorrectable);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ecc_event_q[l*ECC_BLOCK_WORDS+w] <= '0;
+        end else begin
+          ecc_event_q[l*ECC_BLOCK_WORDS+w].valid <= found;
+          if (found) begin
+            ecc_event_q[l*ECC_BLOCK_WORDS+w] <= '{
+                valid: 1'b1,
+                uncorrectable: word_check.uncorrectable,
+                source: ECC_SRC_HOST,
+                word: ECC_WORD_W'(w),
+                syndrome: word_check.syndrome,
+                bank: tag_head[l].bank,
+                row: tag_head[l].row,
+                col: tag_head[l].col
+            };
+          end
+        end
+      end
+    end
+  end
+
+  assign rr_ecc_event = ecc_event_q;
+
   // FILL NOTIFICATION
   // Ports hear of a fill in the write-out cycle, one cycle before the return-buffer write.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_notify
@@ -334,6 +494,8 @@ module sbm_read_return_pc
     // Cut-through data, selected by the registered tag alone to keep it off the pop logic
     assign rr_fill_data[p] = (tag_head[0].valid && (tag_head[0].port == PORT_W'(p))) ?
         lane_data[0] : lane_data[1];
+    assign rr_fill_err[p] = (tag_head[0].valid && (tag_head[0].port == PORT_W'(p))) ?
+        lane_err[0] : lane_err[1];
   end
 
   // RETURN BUFFER WRITE

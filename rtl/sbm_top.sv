@@ -87,7 +87,8 @@ module sbm_top
 
     // DFI READ DATA
     input logic [NUM_PC-1:0][NUM_PHASES-1:0]                 dfi_rddata_valid,
-    input logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] dfi_rddata
+    input logic [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] dfi_rddata,
+    input logic [NUM_PC-1:0][NUM_PHASES-1:0][ DFI_ECC_W-1:0] dfi_rddata_ecc
 );
 
   // RESET
@@ -139,8 +140,6 @@ module sbm_top
       .irq              (irq)
   );
 
-  // The read return reports no ECC errors until its decoder is in
-  assign rr_ecc_events = '0;
   assign wr_inject_taken = '0;
 
   // INIT AND POWER
@@ -184,6 +183,7 @@ module sbm_top
   logic       [NUM_PORTS-1:0][   NUM_PC-1:0]                rr_fill_valid;
   logic       [NUM_PORTS-1:0][   NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
   logic       [NUM_PORTS-1:0][   NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data;
+  logic       [NUM_PORTS-1:0][   NUM_PC-1:0]                  rr_fill_err;
   logic       [NUM_PORTS-1:0]                               port_rr_read_valid;
   logic       [NUM_PORTS-1:0][     PC_W-1:0]                port_rr_read_pc;
   logic       [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]              port_rr_read_slot;
@@ -238,6 +238,7 @@ module sbm_top
         .rr_fill_valid      (rr_fill_valid[p]),
         .rr_fill_slot       (rr_fill_slot[p]),
         .rr_fill_data       (rr_fill_data[p]),
+        .rr_fill_err        (rr_fill_err[p]),
         .port_rr_read_valid (port_rr_read_valid[p]),
         .port_rr_read_pc    (port_rr_read_pc[p]),
         .port_rr_read_slot  (port_rr_read_slot[p]),
@@ -389,15 +390,19 @@ module sbm_top
   sbm_read_return u_read_return (
       .clk                (clk),
       .rst_n              (rst_sync_n),
+      .cfg_ecc_enable     (cfg.ecc_enable),
       .pc_rd_issue        (pc_rd_issue),
       .pc_fwd_data        (pc_fwd_data),
       .mux_rddata_valid   (mux_rddata_valid),
       .mux_rddata         (mux_rddata),
+      .mux_rddata_ecc     (dfi_rddata_ecc),
       .rr_tag_credit      (rr_tag_credit),
       .rr_fwd_credit      (rr_fwd_credit),
       .rr_fill_valid      (rr_fill_valid),
       .rr_fill_slot       (rr_fill_slot),
       .rr_fill_data       (rr_fill_data),
+      .rr_fill_err        (rr_fill_err),
+      .rr_ecc_event       (rr_ecc_events),
       .port_rr_read_valid (port_rr_read_valid),
       .port_rr_read_pc    (port_rr_read_pc),
       .port_rr_read_slot  (port_rr_read_slot),

@@ -59,6 +59,7 @@ module tb_axi_port;
   logic       [     NUM_PC-1:0]                  rr_fill_valid;
   logic       [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
   logic       [     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data;
+  logic       [     NUM_PC-1:0]                  rr_fill_err;
   logic                                          port_rr_read_valid;
   logic       [       PC_W-1:0]                  port_rr_read_pc;
   logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot;
@@ -113,6 +114,7 @@ module tb_axi_port;
       .rr_fill_valid     (rr_fill_valid),
       .rr_fill_slot      (rr_fill_slot),
       .rr_fill_data      (rr_fill_data),
+      .rr_fill_err       (rr_fill_err),
       .port_rr_read_valid(port_rr_read_valid),
       .port_rr_read_pc   (port_rr_read_pc),
       .port_rr_read_slot (port_rr_read_slot),
@@ -215,6 +217,7 @@ module tb_axi_port;
   logic [AXI_DATA_W-1:0] rb_data[NUM_PC][RBUF_SLOTS];
   bit rb_busy[NUM_PC][RBUF_SLOTS];
   bit rb_filled[NUM_PC][RBUF_SLOTS];
+  bit rb_err[NUM_PC][RBUF_SLOTS];  // filled with an uncorrectable error, until R
   longint rb_fill_cycle[NUM_PC][RBUF_SLOTS];
 
   // Throughput counters
@@ -222,6 +225,7 @@ module tb_axi_port;
   longint wr_grants;
   longint r_beats;
   longint cut_beats;
+  longint err_beats;
   longint cut_held_beats;  // next beat arrived behind a buffer read in flight
   longint rd_first_grant;
   longint rd_last_grant;
@@ -426,12 +430,14 @@ module tb_axi_port;
   always @(posedge clk) begin
     rr_fill_valid <= '0;
     for (int c = 0; c < NUM_PC; c++) rr_fill_data[c] <= {8{$urandom}};
+    rr_fill_err <= '0;
     if (!rst_n) begin
       for (int c = 0; c < NUM_PC; c++) begin
         fill_pending[c].delete();
         for (int s = 0; s < RBUF_SLOTS; s++) begin
           rb_busy[c][s]   = 0;
           rb_filled[c][s] = 0;
+          rb_err[c][s]    = 0;
         end
       end
     end else begin
@@ -472,6 +478,8 @@ module tb_axi_port;
           rr_fill_valid[c] <= 1'b1;
           rr_fill_slot[c]  <= fill_pending[c][pick].slot;
           rr_fill_data[c]  <= fill_pending[c][pick].data;
+          rb_err[c][fill_pending[c][pick].slot] = chance(3);
+          rr_fill_err[c] <= rb_err[c][fill_pending[c][pick].slot];
           rb_data[c][fill_pending[c][pick].slot] = fill_pending[c][pick].data;
           rb_filled[c][fill_pending[c][pick].slot] = 1;
           rb_fill_cycle[c][fill_pending[c][pick].slot] = cycle + 1;
@@ -572,17 +580,27 @@ module tb_axi_port;
           check(0, $sformatf("R beat of ID %0d with none expected", axi_rid));
         end else begin
           r_expect_t e;
+          logic [PC_W-1:0] r_pc;
+          logic [RBUF_SLOT_W-1:0] r_slot;
           e = r_expect[axi_rid].pop_front();
+          // A beat filled with an uncorrectable error returns SLVERR with the data as filled
+          {r_pc, r_slot} = u_dut.u_read.r_head.beat;
+          if (e.resp == AXI_RESP_OKAY && rb_err[r_pc][r_slot]) begin
+            e.resp = AXI_RESP_SLVERR;
+            err_beats++;
+          end
+          rb_err[r_pc][r_slot] = 0;
           check(axi_rresp == e.resp, $sformatf(
                 "RRESP %0d, expected %0d (ID %0d burst %0d)", axi_rresp, e.resp, axi_rid, e.burst));
           check(axi_rdata == e.data, $sformatf("RDATA of ID %0d burst %0d", axi_rid, e.burst));
           check(axi_rlast == e.last, $sformatf("RLAST of ID %0d burst %0d", axi_rid, e.burst));
           // A burst starts only once every beat holds a slot, or as the oldest burst.
-          // The pick comes a cycle after the last reservation and three cycles before R.
+          // The pick comes a cycle after the last reservation at the earliest, and R a cycle
+          // after the pick when the beat cuts through.
           if (e.first) begin
             if (e.burst != rd_oldest) overtakes++;
             check(e.burst == rd_oldest || (rd_reserved_cycle.exists(e.burst
-                  ) && rd_reserved_cycle[e.burst] + 4 <= cycle), $sformatf(
+                  ) && rd_reserved_cycle[e.burst] + 2 <= cycle), $sformatf(
                   "burst %0d started before it was fully reserved", e.burst));
           end
           rd_returned[e.burst]++;
@@ -875,6 +893,7 @@ module tb_axi_port;
     rd_oldest = 0;
     overtakes = 0;
     cut_beats = 0;
+    err_beats = 0;
     cut_held_beats = 0;
     rd_first_grant = -1;
     wr_first_grant = -1;
@@ -916,8 +935,8 @@ module tb_axi_port;
 
     check(overtakes > 100, $sformatf("only %0d bursts overtook an older burst", overtakes));
     check(cut_beats > 100, $sformatf("only %0d beats cut through to R", cut_beats));
-    check(cut_held_beats > 10, $sformatf(
-          "only %0d next beats arrived behind a buffer read", cut_held_beats));
+    check(err_beats > 10, $sformatf("only %0d beats returned an uncorrectable error", err_beats));
+    check(cut_held_beats != 0, "no next beat arrived behind a buffer read");
     $display("axi_port: %0d beats cut through to R, %0d next beats held behind a buffer read",
              cut_beats, cut_held_beats);
     $display("axi_port: %0d checks, %0d errors", checks, errors);

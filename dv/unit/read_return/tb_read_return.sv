@@ -11,35 +11,43 @@ module tb_read_return;
   localparam int unsigned RING = 1 << RING_W;  // CK of scheduled DFI read data
   localparam int unsigned BLOCK_WORDS = AXI_DATA_W / 32;
 
-  logic                                                        clk;
-  logic                                                        rst_n;
+  logic                                                         clk;
+  logic                                                         rst_n;
+  logic                                                         cfg_ecc_enable;
 
-  rd_issue_t [   NUM_PC-1:0][  COL_SLOTS-1:0]                  pc_rd_issue;
-  logic      [   NUM_PC-1:0][  COL_SLOTS-1:0][ AXI_DATA_W-1:0] pc_fwd_data;
-  logic      [   NUM_PC-1:0][ NUM_PHASES-1:0]                  mux_rddata_valid;
-  logic      [   NUM_PC-1:0][ NUM_PHASES-1:0][ DFI_DATA_W-1:0] mux_rddata;
-  logic      [   NUM_PC-1:0][            1:0]                  rr_tag_credit;
-  logic      [   NUM_PC-1:0][            1:0]                  rr_fwd_credit;
-  logic      [NUM_PORTS-1:0][     NUM_PC-1:0]                  rr_fill_valid;
-  logic      [NUM_PORTS-1:0][     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
-  logic      [NUM_PORTS-1:0][     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data;
-  logic      [NUM_PORTS-1:0]                                   port_rr_read_valid;
-  logic      [NUM_PORTS-1:0][       PC_W-1:0]                  port_rr_read_pc;
-  logic      [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]                  port_rr_read_slot;
-  logic      [NUM_PORTS-1:0][ AXI_DATA_W-1:0]                  rr_port_read_data;
+  rd_issue_t  [   NUM_PC-1:0][  COL_SLOTS-1:0]                  pc_rd_issue;
+  logic       [   NUM_PC-1:0][  COL_SLOTS-1:0][ AXI_DATA_W-1:0] pc_fwd_data;
+  logic       [   NUM_PC-1:0][ NUM_PHASES-1:0]                  mux_rddata_valid;
+  logic       [   NUM_PC-1:0][ NUM_PHASES-1:0][ DFI_DATA_W-1:0] mux_rddata;
+  logic       [   NUM_PC-1:0][ NUM_PHASES-1:0][  DFI_ECC_W-1:0] mux_rddata_ecc;
+  logic       [   NUM_PC-1:0][            1:0]                  rr_tag_credit;
+  logic       [   NUM_PC-1:0][            1:0]                  rr_fwd_credit;
+  logic       [NUM_PORTS-1:0][     NUM_PC-1:0]                  rr_fill_valid;
+  logic       [NUM_PORTS-1:0][     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
+  logic       [NUM_PORTS-1:0][     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data;
+  logic       [NUM_PORTS-1:0][     NUM_PC-1:0]                  rr_fill_err;
+  ecc_event_t [   NUM_PC-1:0][ ECC_EVENTS-1:0]                  rr_ecc_event;
+  logic       [NUM_PORTS-1:0]                                   port_rr_read_valid;
+  logic       [NUM_PORTS-1:0][       PC_W-1:0]                  port_rr_read_pc;
+  logic       [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]                  port_rr_read_slot;
+  logic       [NUM_PORTS-1:0][ AXI_DATA_W-1:0]                  rr_port_read_data;
 
   sbm_read_return u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .cfg_ecc_enable    (cfg_ecc_enable),
       .pc_rd_issue       (pc_rd_issue),
       .pc_fwd_data       (pc_fwd_data),
       .mux_rddata_valid  (mux_rddata_valid),
       .mux_rddata        (mux_rddata),
+      .mux_rddata_ecc    (mux_rddata_ecc),
       .rr_tag_credit     (rr_tag_credit),
       .rr_fwd_credit     (rr_fwd_credit),
       .rr_fill_valid     (rr_fill_valid),
       .rr_fill_slot      (rr_fill_slot),
       .rr_fill_data      (rr_fill_data),
+      .rr_fill_err       (rr_fill_err),
+      .rr_ecc_event      (rr_ecc_event),
       .port_rr_read_valid(port_rr_read_valid),
       .port_rr_read_pc   (port_rr_read_pc),
       .port_rr_read_slot (port_rr_read_slot),
@@ -75,7 +83,9 @@ module tb_read_return;
     logic [COL_SLOTS-1:0] valid;
     logic [COL_SLOTS-1:0][PORT_W-1:0] port;
     logic [COL_SLOTS-1:0][RBUF_SLOT_W-1:0] slot;
-    logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] data;
+    logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] data;  // as the port must see it
+    logic [COL_SLOTS-1:0] err;  // uncorrectable, returned with SLVERR
+    ecc_event_t [COL_SLOTS-1:0][ECC_BLOCK_WORDS-1:0] events;
   } group_t;
 
   typedef struct packed {
@@ -90,25 +100,32 @@ module tb_read_return;
     logic [AXI_DATA_W-1:0] data;
   } pending_read_t;
 
-  int unsigned                    tag_credits             [   NUM_PC];
-  int unsigned                    fwd_credits             [   NUM_PC];
-  int unsigned                    free_slots              [NUM_PORTS] [NUM_PC] [         $];
-  group_t                         expected_groups         [   NUM_PC] [     $];
-  logic          [AXI_DATA_W-1:0] slot_data               [NUM_PORTS] [NUM_PC] [RBUF_SLOTS];
-  beat_ref_t                      readable                [NUM_PORTS] [     $];
-  beat_ref_t                      notified                [NUM_PORTS] [     $];
-  pending_read_t                  pending_read            [NUM_PORTS];
-  logic                           ring_valid              [   NUM_PC] [  RING];
-  logic          [DFI_DATA_W-1:0] ring_data               [   NUM_PC] [  RING];
-  int unsigned                    cycle;
+  int unsigned tag_credits[NUM_PC];
+  int unsigned fwd_credits[NUM_PC];
+  int unsigned free_slots[NUM_PORTS][NUM_PC][$];
+  group_t expected_groups[NUM_PC][$];
+  logic [AXI_DATA_W-1:0] slot_data[NUM_PORTS][NUM_PC][RBUF_SLOTS];
+  beat_ref_t readable[NUM_PORTS][$];
+  beat_ref_t notified[NUM_PORTS][$];
+  pending_read_t pending_read[NUM_PORTS];
+  logic ring_valid[NUM_PC][RING];
+  logic [DFI_DATA_W-1:0] ring_data[NUM_PC][RING];
+  logic [DFI_ECC_W-1:0] ring_ecc[NUM_PC][RING];
+  ecc_event_t [COL_SLOTS-1:0][ECC_BLOCK_WORDS-1:0] events_due[NUM_PC];
+  int unsigned cycle;
 
   // Scenario counters, required to be nonzero at the end
-  int unsigned                    partition_full_cycles;
-  int unsigned                    straddled_reads;
-  int unsigned                    paired_issues;
-  int unsigned                    forwarded_reads;
-  int unsigned                    fwd_credit_empty_cycles;
-  int unsigned                    beats_read;
+  int unsigned partition_full_cycles;
+  int unsigned straddled_reads;
+  int unsigned paired_issues;
+  int unsigned forwarded_reads;
+  int unsigned fwd_credit_empty_cycles;
+  int unsigned beats_read;
+  int unsigned corrected_words;
+  int unsigned fwd_double_writes;  // both forward-buffer write ports in a cycle
+  int unsigned fwd_double_reads;  // both lanes of a write-out forwarded
+  int unsigned uncorrectable_words;
+  int unsigned raw_error_words;  // injected with ECC off
 
   function automatic logic [AXI_DATA_W-1:0] random_block();
     logic [AXI_DATA_W-1:0] block;
@@ -120,11 +137,101 @@ module tb_read_return;
     return $urandom_range(0, 99) < pct;
   endfunction
 
+  // SEC-DED MODEL
+  // Check bits are built column by column from the specification's check matrix, independently of
+  // the encoder of the RTL.
+  function automatic logic [ECC_CHECK_W-1:0] code_column(input int unsigned bit_index);
+    logic [ECC_CHECK_W-1:0] column;
+    if (bit_index >= ECC_DATA_W) return ECC_CHECK_W'(1) << (bit_index - ECC_DATA_W);
+    for (int i = 0; i < ECC_CHECK_W; i++) column[i] = ECC_H_ROWS[i][bit_index];
+    return column;
+  endfunction
+
+  function automatic logic [ECC_CHECK_W-1:0] code_check(input logic [ECC_DATA_W-1:0] word);
+    logic [ECC_CHECK_W-1:0] check;
+    check = '0;
+    for (int j = 0; j < ECC_DATA_W; j++) if (word[j]) check ^= code_column(j);
+    return check;
+  endfunction
+
+  // Reads one block from the DRAM with random bit errors in some words. Returns the data and check
+  // bits on the DFI and fills in the port's view and the expected events of the lane.
+  function automatic void dram_block(input logic [AXI_DATA_W-1:0] block, input rd_issue_t issue,
+                                     output logic [AXI_DATA_W-1:0] read_data,
+                                     output logic [ECC_BLOCK_WORDS*ECC_CHECK_W-1:0] read_check,
+                                     output logic [AXI_DATA_W-1:0] port_data, output logic err,
+                                     output ecc_event_t [ECC_BLOCK_WORDS-1:0] events);
+    err = 1'b0;
+    events = '0;
+    for (int w = 0; w < ECC_BLOCK_WORDS; w++) begin
+      logic [ECC_DATA_W+ECC_CHECK_W-1:0] codeword;
+      logic [ECC_CHECK_W-1:0] syndrome;
+      int unsigned flips;
+      int unsigned first;
+      int unsigned second;
+      codeword = {code_check(block[w*ECC_DATA_W+:ECC_DATA_W]), block[w*ECC_DATA_W+:ECC_DATA_W]};
+      flips = chance(4) ? 1 : (chance(2) ? 2 : 0);
+      first = $urandom_range(0, ECC_DATA_W + ECC_CHECK_W - 1);
+      second = (first + $urandom_range(1, ECC_DATA_W + ECC_CHECK_W - 1)) %
+          (ECC_DATA_W + ECC_CHECK_W);
+      syndrome = '0;
+      if (flips >= 1) begin
+        codeword[first] = !codeword[first];
+        syndrome ^= code_column(first);
+      end
+      if (flips == 2) begin
+        codeword[second] = !codeword[second];
+        syndrome ^= code_column(second);
+      end
+      read_data[w*ECC_DATA_W+:ECC_DATA_W] = codeword[ECC_DATA_W-1:0];
+      read_check[w*ECC_CHECK_W+:ECC_CHECK_W] = codeword[ECC_DATA_W+:ECC_CHECK_W];
+      port_data[w*ECC_DATA_W+:ECC_DATA_W] = codeword[ECC_DATA_W-1:0];
+      if (flips != 0 && !cfg_ecc_enable) raw_error_words++;
+      if (flips != 0 && cfg_ecc_enable) begin
+        if (flips == 1) begin
+          corrected_words++;
+          port_data[w*ECC_DATA_W+:ECC_DATA_W] = block[w*ECC_DATA_W+:ECC_DATA_W];
+        end else begin
+          uncorrectable_words++;
+          err = 1'b1;
+        end
+        events[w] = '{
+            valid: 1'b1,
+            uncorrectable: flips == 2,
+            source: ECC_SRC_HOST,
+            word: ECC_WORD_W'(w),
+            syndrome: syndrome,
+            bank: issue.bank,
+            row: issue.row,
+            col: issue.col
+        };
+      end
+    end
+  endfunction
+
+  // Events are registered, so those of a fill show in the next cycle
+  function automatic void check_events();
+    for (int c = 0; c < NUM_PC; c++) begin
+      for (int l = 0; l < COL_SLOTS; l++) begin
+        for (int w = 0; w < ECC_BLOCK_WORDS; w++) begin
+          ecc_event_t seen;
+          ecc_event_t due;
+          seen = rr_ecc_event[c][l*ECC_BLOCK_WORDS+w];
+          due  = events_due[c][l][w];
+          check(seen.valid == due.valid && (!due.valid || seen == due), $sformatf(
+                "PC%0d lane %0d word %0d ECC event %p, expected %p", c, l, w, seen, due));
+        end
+      end
+      events_due[c] = '0;
+    end
+  endfunction
+
   function automatic void model_reset();
     for (int c = 0; c < NUM_PC; c++) begin
       tag_credits[c] = RR_TAG_DEPTH;
       fwd_credits[c] = RR_FWD_DEPTH;
       expected_groups[c].delete();
+      events_due[c] = '0;
       for (int k = 0; k < RING; k++) ring_valid[c][k] = 1'b0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -144,6 +251,7 @@ module tb_read_return;
     pc_fwd_data        = '0;
     mux_rddata_valid   = '0;
     mux_rddata         = '0;
+    mux_rddata_ecc     = '0;
     port_rr_read_valid = '0;
     port_rr_read_pc    = '0;
     port_rr_read_slot  = '0;
@@ -228,6 +336,10 @@ module tb_read_return;
         continue;
       end
       head = expected_groups[c].pop_front();
+      if (head.valid == 2'b11 && u_dut.g_pc[c].u_pc.tag_head[0].fwd &&
+          u_dut.g_pc[c].u_pc.tag_head[1].fwd) begin
+        fwd_double_reads++;
+      end
       for (int l = 0; l < COL_SLOTS; l++) begin
         if (head.valid[l]) begin
           check(seen[head.port[l]] && rr_fill_slot[head.port[l]][c] == head.slot[l], $sformatf(
@@ -244,6 +356,15 @@ module tb_read_return;
                 head.port[l],
                 head.slot[l]
                 ));
+          check(rr_fill_err[head.port[l]][c] == head.err[l], $sformatf(
+                "PC%0d lane %0d uncorrectable flag of port %0d slot %0d is %0d",
+                c,
+                l,
+                head.port[l],
+                head.slot[l],
+                rr_fill_err[head.port[l]][c]
+                ));
+          events_due[c][l] = head.events[l];
           seen[head.port[l]] = 1'b0;
           slot_data[head.port[l]][c][head.slot[l]] = head.data[l];
           filled[head.port[l]].push_back('{pc: PC_W'(c), slot: head.slot[l]});
@@ -316,6 +437,9 @@ module tb_read_return;
         pc_rd_issue[c][l].valid = 1'b1;
         pc_rd_issue[c][l].port = group.port[l];
         pc_rd_issue[c][l].slot = group.slot[l];
+        pc_rd_issue[c][l].bank = bank_t'($urandom);
+        pc_rd_issue[c][l].row = row_t'($urandom);
+        pc_rd_issue[c][l].col = col_t'($urandom);
         if (fwd_credits[c] != 0 && chance(fwd_pct)) begin
           fwd_credits[c]--;
           forwarded_reads++;
@@ -323,18 +447,28 @@ module tb_read_return;
           pc_fwd_data[c][l]     = group.data[l];
         end else begin
           int unsigned ck;
+          logic [AXI_DATA_W-1:0] read_data;
+          logic [ECC_BLOCK_WORDS*ECC_CHECK_W-1:0] read_check;
           pc_rd_issue[c][l].fwd = 1'b0;
           pc_fwd_data[c][l]     = random_block();  // ignored for DRAM reads
-          ck                    = 4 * (cycle + 1) + 2 * l + c + dfi_latency;
+          dram_block(group.data[l], pc_rd_issue[c][l], read_data, read_check, group.data[l],
+                     group.err[l], group.events[l]);
+          ck = 4 * (cycle + 1) + 2 * l + c + dfi_latency;
           if (ck % 4 == 3) straddled_reads++;
           ring_valid[c][RING_W'(ck)] = 1'b1;
-          ring_data[c][RING_W'(ck)] = group.data[l][DFI_DATA_W-1:0];
+          ring_data[c][RING_W'(ck)] = read_data[DFI_DATA_W-1:0];
+          ring_ecc[c][RING_W'(ck)] = read_check[DFI_ECC_W-1:0];
           ring_valid[c][RING_W'(ck+1)] = 1'b1;
-          ring_data[c][RING_W'(ck+1)] = group.data[l][AXI_DATA_W-1:DFI_DATA_W];
+          ring_data[c][RING_W'(ck+1)] = read_data[AXI_DATA_W-1:DFI_DATA_W];
+          ring_ecc[c][RING_W'(ck+1)] = read_check[2*DFI_ECC_W-1:DFI_ECC_W];
         end
       end
       if (group.valid != '0) expected_groups[c].push_back(group);
       if (group.valid == 2'b11) paired_issues++;
+      if (pc_rd_issue[c][0].valid && pc_rd_issue[c][0].fwd && pc_rd_issue[c][1].valid &&
+          pc_rd_issue[c][1].fwd) begin
+        fwd_double_writes++;
+      end
     end
   endfunction
 
@@ -347,6 +481,7 @@ module tb_read_return;
         mux_rddata_valid[c][ph] = ring_valid[c][index];
         // idle phases carry noise
         mux_rddata[c][ph] = ring_valid[c][index] ? ring_data[c][index] : random_block()[DFI_DATA_W-1:0];
+        mux_rddata_ecc[c][ph] = ring_valid[c][index] ? ring_ecc[c][index] : DFI_ECC_W'($urandom);
         ring_valid[c][index] = 1'b0;
       end
     end
@@ -374,6 +509,7 @@ module tb_read_return;
     beat_ref_t filled[NUM_PORTS][$];
     drive_idle();
     take_credits();
+    check_events();
     check_read_data();
     check_fills(filled);
     drive_port_reads();
@@ -398,6 +534,13 @@ module tb_read_return;
     forwarded_reads = 0;
     fwd_credit_empty_cycles = 0;
     beats_read = 0;
+    corrected_words = 0;
+    fwd_double_writes = 0;
+    fwd_double_reads = 0;
+    uncorrectable_words = 0;
+    raw_error_words = 0;
+    // ECC is static while out of reset, so it changes only at the reset in mid-traffic
+    cfg_ecc_enable = seed[0];
     // read latency of the default timing set plus a PHY delay of 0 to 19 CK
     dfi_latency = int'(TIMING_DEFAULT.rl) + $urandom_range(0, 19);
     $display("read_return: seed %0d, DFI read latency %0d CK", seed, dfi_latency);
@@ -421,6 +564,7 @@ module tb_read_return;
             cycle++;
           end
           model_reset();
+          cfg_ecc_enable = !cfg_ecc_enable;
           rst_n = 1'b1;
         end
         step(1'b1);
@@ -445,6 +589,12 @@ module tb_read_return;
     check(paired_issues != 0, "no cycle issued two reads");
     check(forwarded_reads != 0, "no forwarded read");
     check(fwd_credit_empty_cycles != 0, "forward credits never ran out");
+    check(fwd_double_writes != 0 && fwd_double_reads != 0,
+          "the forward buffer never took two writes or gave two reads in one cycle");
+    check(corrected_words != 0 && uncorrectable_words != 0 && raw_error_words != 0,
+          "bit errors not seen with ECC on and off");
+    $display("read_return: %0d words corrected, %0d uncorrectable, %0d errors passed with ECC off",
+             corrected_words, uncorrectable_words, raw_error_words);
     $display("read_return: %0d beats read, %0d forwarded, %0d straddled", beats_read,
              forwarded_reads, straddled_reads);
     $display("read_return: %0d partition-full cycles, %0d cycles without forward credit",
