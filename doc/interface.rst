@@ -656,6 +656,19 @@ broadcasts to both queues of the pseudo-channel:
 
 Bank b has a page match when more than one queued request, counting both queues, holds a hit on b.
 
+Bank b has a pending match when a pending beat of the pseudo-channel, read or write, is to the row
+that b has open. A beat is pending from its handshake (AR for a read, W for a write) until it enters
+its queue, while it passes the port stages listed in section Bursts and beats. A pending match makes
+no request issuable and counts no bypass. The beat learns its hit bit when it enters its queue, like
+every request.
+
+A beat counts once. The flags that choose the auto-precharge bit of a column in cycle t are formed in
+cycle t-1. A beat that enters its queue in cycle t therefore counts as pending for the columns chosen
+up to cycle t and as a queued request for those chosen from cycle t+2. The columns chosen in cycle
+t+1, the first cycle in which the beat can be chosen itself, count it as neither, so that the last
+beat of a run never keeps its own page open. Likewise a request chosen in cycle t no longer counts
+for the columns chosen in cycle t+1.
+
 Auto-precharge
 ~~~~~~~~~~~~~~
 
@@ -666,21 +679,54 @@ of that cycle, so the bank state knows at once whether the bank is closing. POLI
 Mode          Auto-precharge of a column to bank b
 ============  ==================================================================================
 closed (0)    Always set.
-adaptive (1)  Clear when b has a page match and is neither bypass-limited nor refresh-urgent, and
-              the column is not a direction-switch close. Otherwise set.
+adaptive (1)  Clear when b has a page match, or a pending match while POLICY.HOLD is not 0, and b
+              is neither bypass-limited, nor near-limit blocked, nor refresh-urgent, and the column
+              is not a direction-switch close. Otherwise set.
 open (2)      Never set. Pages close only by PRE.
 ============  ==================================================================================
 
-In adaptive mode a page therefore stays open until its last queued hit has issued or until the bank
-becomes bypass-limited, whichever comes first.
+Closed and open mode ignore pending beats. In adaptive mode a page stays open until the last hit
+that the controller holds for it has issued, or until the bank becomes bypass-limited, whichever
+comes first. A page kept open by a pending match alone is held for at most POLICY.HOLD cycles (see
+Hold limit). The near-limit block is defined under Bypass limit.
+
+Hold limit
+~~~~~~~~~~
+
+A column chosen in cycle c without auto-precharge, in adaptive mode with POLICY.HOLD not 0, holds
+its bank b. The hold ends when one of these happens first:
+
+- a queued request of either queue holds a hit on b,
+- b closes (PRE, PREA, auto-precharge, or refresh),
+- another column to b is chosen, which starts a new hold if it has no auto-precharge either.
+
+Otherwise the hold runs out in cycle c + 1 + POLICY.HOLD. It also runs out at once when b becomes
+bypass-limited or refresh-urgent during the hold, when POLICY.MODE leaves adaptive mode, and when
+POLICY.HOLD is lowered to or below the cycles that the hold has lasted. From the cycle in which it
+runs out, the row command of the pseudo-channel closes b by PRE as soon as tRTP or tWR allow. That
+PRE ranks below refresh work and the closes for power-down and self-refresh, and above every ACT.
+Each such PRE is counted in CNT_HOLD_PRE.
+
+While b is held and its hold has not run out, the PRE of a waiting request (the first rule under
+Precharge) does not close b. A pending beat that never enters its queue, because its queue is
+full, its arbiter is busy or its return slot is not free, therefore costs at most POLICY.HOLD
+cycles and a PRE. A page in adaptive mode never stays open without a queued hit for longer, and a
+beat that waits for a queue entry keeps a page from the queued requests for at most that long, so a
+full queue cannot deadlock.
+
+Refresh, power-down and self-refresh close a held bank like any other open bank, and their
+closing commands end the hold. Reset ends every hold. Because a queued hit ends the hold, only a
+pending match alone keeps a page open this way.
 
 Precharge
 ~~~~~~~~~
 
 A PRE to an open bank b is chosen in open and adaptive mode when one of these holds:
 
-- A queued request of the current batch direction wants another row of b, and no issuable hit of that
-  direction to b remains. Hits that the other queue holds do not keep the page open then.
+- A queued request of the current batch direction wants another row of b, no issuable hit of that
+  direction to b remains, and b is not held (see Hold limit). Hits that the other queue holds do not
+  keep the page open then.
+- The hold of b has run out (see Hold limit).
 - Bank b is bypass-limited or refresh-urgent and its oldest request wants another row.
 - Refresh wants bank b (see Refresh), or every bank must close for power-down or self-refresh, in
   which case PREA is used when its timing allows.
@@ -689,7 +735,8 @@ Direction switch
 ~~~~~~~~~~~~~~~~
 
 In adaptive mode the column commands chosen in the last cycle of a batch (at most two) carry
-auto-precharge unless the queue of the incoming direction holds a hit on their page. Fewer stale pages
+auto-precharge unless the queue of the incoming direction holds a hit on their page, or, while
+POLICY.HOLD is not 0, a pending beat of the incoming direction is to their page. Fewer stale pages
 are then left for the other direction, as the reference document describes for the last two
 transactions (section Description). A read and a write to one page split across the two queues at a
 switch are served as hits, without closing and reopening the page.
@@ -714,6 +761,31 @@ bank that becomes bypass-limited is counted (CNT_BYPASS, CNT_DISABLE).
 A bank whose refresh is urgent is treated the same way as a bypass-limited bank, so a run of hits
 cannot hold a page open past the refresh limit. Refresh of a bank clears the hits of that bank.
 
+A column's bypasses are counted when it issues, in the cycle after it is chosen, so the column
+chosen in cycle t does not yet see the bypasses of the column chosen in cycle t-1. To keep the bound
+exact, bank b is near-limit blocked in cycle t when the column to b chosen in cycle t-1, in the
+direction being chosen, is younger than a request of bank b in its queue that holds no hit and whose
+count in cycle t-1 is one of these:
+
+- BYPASS_LIMIT-1,
+- BYPASS_LIMIT-2, when a column to b was also chosen in cycle t-2.
+
+While b is near-limit blocked, no hit to b younger than a waiting request of b at BYPASS_LIMIT-1 is
+chosen, and a column to b that is chosen carries auto-precharge. A column to b that passes no such
+request leaves the next cycle free, so hits can follow each other in consecutive cycles up to the
+limit, at every limit.
+
+Each column is held to the BYPASS_LIMIT in force in the cycle it is chosen, and never bypasses a
+request whose count has reached that limit. A write of POLICY is in force from the cycle after its
+access phase, and the columns chosen from that cycle on are held to the new limit. In the first
+cycle of a new limit, every bank with a column of the previous cycle is near-limit blocked, because
+that column was checked against the old limit. A lowered limit at or below the count of a request
+makes its bank bypass-limited, and that request is not bypassed again but keeps its count. A raised
+limit releases a bypass-limited bank as soon as it is in force, when every count of the bank is
+below the new limit, and its requests can then be bypassed up to the new limit. A column reaches
+the DFI after the command delay (see Scheduling), so at the DFI a column is held to the limit in
+force that many cycles before its command.
+
 A read or write beat enters its queue at least 2 and at most 8 cycles after its AR handshake (for a
 read) or W handshake (for a write) when no older beat of its port waits, its queue has a free entry
 and its arbiter is not held. A top-level test uses this to tell older from younger requests at the
@@ -728,8 +800,12 @@ meets every timing rule. The two columns of one cycle go to different bank group
 one cycle (DRAM or forwarded) belong to different ports. Among the requests that can issue, the oldest
 goes first. A bank that the row command of a cycle addresses takes no column in that cycle.
 
-The row command is, in priority order, refresh work when due, an ACT for the oldest request whose
-bank is idle, or a PRE by the rules of the page policy. tRRD_S, tRRD_L and tFAW apply per
+A command chosen in cycle t is driven on the DFI in cycle t+4. We call these 4 cycles the command
+delay.
+
+The row command is, in priority order, refresh work when due (and the closes for power-down and
+self-refresh), a PRE for a bank whose hold has run out, an ACT for the oldest request whose bank is
+idle, or a PRE by the other rules of the page policy. tRRD_S, tRRD_L and tFAW apply per
 pseudo-channel.
 
 Batching
@@ -881,7 +957,7 @@ traffic:
 3. Every page closes, and the controller waits until every bank is idle.
 4. SRE is placed with ``dfi_cke`` low, and STATUS.SR_ACTIVE is set.
 
-With the default registers SRE follows the SR_REQ write within 3,000 cycles (see Read latency bound).
+With the default registers SRE follows the SR_REQ write within 4,200 cycles (see Read latency bound).
 An SR_REQ set before INIT_DONE takes effect after INIT_DONE. Once the request has been seen the entry
 completes even if SR_REQ is cleared meanwhile. Clearing SR_REQ after that places SRX with
 ``dfi_cke`` high (no earlier than tCKE after SRE), clears SR_ACTIVE, waits tXS, restarts refresh with
@@ -941,15 +1017,19 @@ SR_ACTIVE     [3]   0      RO      In self-refresh, from the SRE cycle to the SR
 POLICY (0x010)
 ~~~~~~~~~~~~~~
 
-============  =====  =====  ======  ============================================================
-Field         Bits   Reset  Access  Meaning
-============  =====  =====  ======  ============================================================
-MODE          [1:0]  1      RW      0 closed, 1 adaptive, 2 open
-BYPASS_LIMIT  [7:4]  8      RW      Bypasses after which a bank becomes bypass-limited
-============  =====  =====  ======  ============================================================
+============  ======  =====  ======  ============================================================
+Field         Bits    Reset  Access  Meaning
+============  ======  =====  ======  ============================================================
+MODE          [1:0]   1      RW      0 closed, 1 adaptive, 2 open
+BYPASS_LIMIT  [7:4]   8      RW      Bypasses after which a bank becomes bypass-limited
+HOLD          [13:8]  16     RW      Cycles a page is held open for a pending match alone (0 to
+                                     63), 0 turns the pending match off
+============  ======  =====  ======  ============================================================
 
 Writable at any time. PSLVERR when MODE is 3 or BYPASS_LIMIT is 0. A request whose count already
-reaches a lowered limit makes its bank bypass-limited in the next cycle.
+reaches a lowered limit makes its bank bypass-limited in the next cycle. The reset value of HOLD
+covers the port stages of section Bursts and beats twice over, so a beat that waits a few cycles
+for its arbiter still finds its page open.
 
 WATERMARK (0x014)
 ~~~~~~~~~~~~~~~~~
@@ -1108,12 +1188,13 @@ CNT_DISABLE[c]      0x214 + 16c             Cycles in which a bank of PCc became
                                             per cycle, refresh-urgent banks not counted)
 CNT_BUSY[c]         0x218 + 16c             DFI data phases of PCc that its RD and WR commands occupy, two per
                                             command (forwarded reads not counted)
+CNT_HOLD_PRE[c]     0x21C + 16c             PRE commands of PCc chosen because the hold of their bank ran
+                                            out (see Hold limit)
 CNT_ACT[c][b]       0x400 + 64c + 4b        ACT commands to bank b of PCc
 CNT_HIT[c][b]       0x500 + 64c + 4b        RD and WR commands to bank b of PCc that are not the first column
                                             since the bank's last ACT
 ==================  ======================  ================================================================
 
-Addresses 0x21C and 0x22C are unmapped.
 
 Performance targets
 -------------------
@@ -1274,24 +1355,29 @@ under these assumptions:
 
 Derivation, per read beat r of bank b in pseudo-channel c:
 
-1. One request costs at most S = 74 CK of service on one bank: ACT to WR (tRCD 20), WR to PRE
-   (WL + 2 + tWR = 34, more than tRAS - tRCD = 28), PRE to ACT (tRP 20). A read costs less (tRC =
-   68). We assume every request is served one after another on bank b, which is the slowest case,
-   because requests to other banks overlap and the activate limits (one ACT per 6 CK under tFAW) are
-   far below S.
+1. One request costs at most S = 109 CK of service on one bank: ACT to its column (tRCD 20), column
+   to PRE (69), PRE to ACT (tRP 20). Without a hold, a write needs WL + 2 + tWR = 34 CK from WR to
+   PRE, more than tRAS - tRCD = 28, and a read less. A column can also leave its bank held for HOLD
+   = 16 cycles (see Hold limit). The hold runs out 1 + HOLD cycles after the column is chosen, and
+   both commands take the same command delay, so the PRE reaches the DFI at most 4 x (HOLD + 1) + 1 =
+   69 CK after the column (the extra CK is the row phase of PC1 after its first column phase). We
+   charge this hold to every request, which covers the hold before each bypass and the final close
+   before r. We assume every request is served one after another on bank b, which is the slowest
+   case, because requests to other banks overlap and the activate limits (one ACT per 6 CK under
+   tFAW) are far below S.
 2. Reads served in pseudo-channel c before r: at most 127 that entered the queue before r (every other
    outstanding read beat), plus at most 8 younger hits that bypass r. With r, 136 reads cost
-   136 x 74 = 10,064 CK.
+   136 x 109 = 14,824 CK.
 3. Each read batch serves at least 16 reads before a write batch may start while r is eligible, so
    136 reads meet at most 9 write batches. While r waits on a write, that write can sit behind up to
    63 older writes, which takes at most 2 more batches. Each of the 11 write batches issues at most 32
-   writes because r waits, and costs at most 32 x 74 + 20 (tRTW) + 22 (WL + 2 + tWTR_L) = 2,410 CK,
-   which gives 26,510 CK.
+   writes because r waits, and costs at most 32 x 109 + 20 (tRTW) + 22 (WL + 2 + tWTR_L) = 3,530
+   CK, which gives 38,830 CK.
 4. Bank b is refreshed once per round of 16 intervals (5,616 CK), and postponement and pull-in can
    bring two refreshes of one bank together, so a window of W CK holds at most W/5,616 + 2 rounded up
-   refreshes of b. Each costs at most S + tRFCpb + tRP = 324 CK. With W = 36,574 + 324 n, n = 10
-   refreshes fit (W = 39,814 CK, 7.09 rounds, 8 + 2 = 10), adding 3,240 CK.
-5. Steps 2 to 4 total 39,814 CK, which is 9,954 cycles. The scheduler picks each command one cycle
+   refreshes of b. Each costs at most S + tRFCpb + tRP = 359 CK. With W = 53,654 + 359 n, n = 13
+   refreshes fit (W = 58,321 CK, 10.38 rounds, 11 + 2 = 13), adding 4,667 CK.
+5. Steps 2 to 4 total 58,321 CK, which is 14,581 cycles. The scheduler picks each command one cycle
    before it issues, and a bank given an ACT, PRE, auto-precharge or refresh takes nothing in the
    next pick. Under the default timing set the command that follows those on the same bank is at
    least 20 CK (five cycles) later anyway, so the early pick delays no command of steps 1 to 4.
@@ -1302,11 +1388,13 @@ Derivation, per read beat r of bank b in pseudo-channel c:
    port leave on R before r: 48 cycles. Older beats of the same ID in the other pseudo-channel have
    earlier AR handshakes and the same bound, so they add nothing.
 
-The bound is 40 + 4 + 9,954 + 48 = 10,046 cycles, and the harness checks 10,046 cycles (27.9 us).
+The bound is 40 + 4 + 14,581 + 48 = 14,673 cycles, and the harness checks 14,673 cycles (40.8 us).
 It is deliberately loose, because it assumes every request lands on one bank after a write to
 another row. With the PHY delay D the bound grows by D/4 cycles rounded up.
 
 Self-refresh entry follows the same reasoning with no new inserts: at most 64 reads and 64 writes per
-pseudo-channel cost 128 x 74 = 9,472 CK, batch turnarounds at most 168 CK, refreshes at most
-4 x 324 = 1,296 CK, and the final close and read data at most 80 CK, so SRE is placed within 2,754
-cycles of the SR_REQ write plus a few pipeline cycles. The harness checks 3,000 cycles.
+pseudo-channel cost 128 x 109 = 13,952 CK, batch turnarounds at most 168 CK, refreshes at most
+4 x 359 = 1,436 CK, and the final close and read data at most 115 CK (80 CK and a hold of the last
+page), so SRE is placed within 3,918 cycles of the SR_REQ write plus a few pipeline cycles. Beats
+that wait at the ports during the drain still count as pending, so every page can be held. The
+harness checks 4,200 cycles.
