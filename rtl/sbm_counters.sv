@@ -34,6 +34,7 @@ module sbm_counters
   count_t [   NUM_PC-1:0]                bypass_q;
   count_t [   NUM_PC-1:0]                disable_q;
   count_t [   NUM_PC-1:0]                busy_q;
+  count_t [   NUM_PC-1:0]                hold_pre_q;
   count_t [   NUM_PC-1:0][NUM_BANKS-1:0] act_q;
   count_t [   NUM_PC-1:0][NUM_BANKS-1:0] hit_q;
 
@@ -55,15 +56,18 @@ module sbm_counters
         bypass_q[c]  <= '0;
         disable_q[c] <= '0;
         busy_q[c]    <= '0;
+        hold_pre_q[c] <= '0;
       end else if (count_en) begin
         if (cnt_clear) begin
           bypass_q[c]  <= '0;
           disable_q[c] <= '0;
           busy_q[c]    <= '0;
+          hold_pre_q[c] <= '0;
         end else begin
           bypass_q[c]  <= bypass_q[c] + COUNTER_W'(events_q[c].bypass);
           disable_q[c] <= disable_q[c] + COUNTER_W'(events_q[c].policy_disable);
           busy_q[c]    <= busy_q[c] + COUNTER_W'(events_q[c].busy_phases);
+          hold_pre_q[c] <= hold_pre_q[c] + COUNTER_W'(events_q[c].hold_pre);
         end
       end
     end
@@ -129,6 +133,10 @@ module sbm_counters
         if (read_addr == REG_CNT_PC_BASE + APB_ADDR_W'(c * PC_STRIDE + 8)) begin
           read_hit  = 1'b1;
           read_data = busy_q[c];
+        end
+        if (read_addr == REG_CNT_PC_BASE + APB_ADDR_W'(c * PC_STRIDE + 12)) begin
+          read_hit  = 1'b1;
+          read_data = hold_pre_q[c];
         end
       end
     end

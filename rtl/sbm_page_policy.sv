@@ -13,6 +13,11 @@ module sbm_page_policy
     input bank_mask_t refresh_urgent,
     input logic sched_dir_write,  // direction of this cycle's search
     input row_cmd_t sched_row_issue,
+    input pend_tag_t [PEND_TAGS-1:0] rd_pend_tag,
+    input pend_tag_t [PEND_TAGS-1:0] wr_pend_tag,
+    /* verilator lint_off UNUSEDSIGNAL */  // open state and row only
+    input bank_ready_t [NUM_BANKS-1:0] timing_bank_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output hit_update_t [HIT_UPDATES-1:0] policy_hit_update,
     output logic [QUEUE_DEPTH-1:0] policy_rq_bypass_inc,
     output logic [QUEUE_DEPTH-1:0] policy_wq_bypass_inc,
@@ -21,6 +26,7 @@ module sbm_page_policy
     output bank_mask_t policy_ap_bank,
     output bank_mask_t policy_ap_switch,
     output bank_mask_t policy_pre_want,
+    output bank_mask_t policy_hold_close,  // held banks whose hold ran out, to close by PRE
     output bank_mask_t policy_bank_hit,
     output logic policy_bypass_event,
     output logic policy_disable_event
@@ -62,6 +68,28 @@ module sbm_page_policy
     return result >> 1;
   endfunction
 
+  // Flags by view position, moved down past the entries that pop at the end of this cycle as the
+  // CAM compacts. At most two entries pop per cycle, so every position takes its next value from
+  // itself, +1 or +2.
+  function automatic entry_mask_t compact(input entry_mask_t bits, input entry_mask_t pops);
+    entry_mask_t one_below;
+    entry_mask_t two_below;
+    entry_mask_t result;
+    one_below = prefix_or(pops) << 1;
+    two_below = prefix_or(pops & one_below) << 1;
+    result = '0;
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      if (!pops[j] && !one_below[j]) result[j] = result[j] | bits[j];
+      if (j + 1 < QUEUE_DEPTH) begin
+        if (!pops[j+1] && one_below[j+1] && !two_below[j+1]) result[j] = result[j] | bits[j+1];
+      end
+      if (j + 2 < QUEUE_DEPTH) begin
+        if (!pops[j+2] && two_below[j+2]) result[j] = result[j] | bits[j+2];
+      end
+    end
+    return result;
+  endfunction
+
   // LIMIT COMPARES
   // At a limit of one no count is two short of it, so the wrapped compare is masked.
   logic [BYPASS_W-1:0] limit_less_one;
@@ -86,6 +114,10 @@ module sbm_page_policy
   entry_mask_t wq_near_limit;
   entry_mask_t rq_two_short;
   entry_mask_t wq_two_short;
+  entry_mask_t rq_no_hit;
+  entry_mask_t wq_no_hit;
+  entry_mask_t rq_issued;
+  entry_mask_t wq_issued;
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_class
     assign rq_takes_page[i] = rq_view[i].ready && !rq_view[i].fwd;
@@ -100,6 +132,10 @@ module sbm_page_policy
     assign wq_near_limit[i] = wq_view[i].bypass == limit_less_one;
     assign rq_two_short[i]  = limit_over_one && rq_view[i].bypass == limit_less_two;
     assign wq_two_short[i]  = limit_over_one && wq_view[i].bypass == limit_less_two;
+    assign rq_no_hit[i]     = rq_view[i].valid && !rq_view[i].issued && !rq_view[i].hit;
+    assign rq_issued[i]     = rq_view[i].valid && rq_view[i].issued;
+    assign wq_issued[i]     = wq_view[i].valid && wq_view[i].issued;
+    assign wq_no_hit[i]     = wq_view[i].valid && !wq_view[i].issued && !wq_view[i].hit;
   end
 
   // BANK DECODE
@@ -167,11 +203,96 @@ module sbm_page_policy
     cur_in_bank    = sched_dir_write ? wq_in_bank : rq_in_bank;
   end
 
+  // NEAR-LIMIT PASSES
+  // A column passes a request one bypass short of the limit when it is younger than it. Its
+  // increment lands a cycle after the next search, so the search of cycle t chooses its entries
+  // knowing only whether the column of cycle t-1 passes one. That flag is formed for every entry
+  // while the view of t-1 is current and moved with the entries as the issued ones pop. A request
+  // counts here whether it waits for a row or on a write, because a release from the write wait
+  // makes it a waiting request by the time the column issues. A request two short counts as well
+  // while a column to its bank is still to add its increment.
+  entry_mask_t                 rq_nearing_any;
+  entry_mask_t                 wq_nearing_any;
+  entry_mask_t [NUM_BANKS-1:0] rq_after_near;
+  entry_mask_t [NUM_BANKS-1:0] wq_after_near;
+  entry_mask_t                 rq_pass_near;
+  entry_mask_t                 wq_pass_near;
+  entry_mask_t                 rq_pass_near_q;
+  entry_mask_t                 wq_pass_near_q;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_nearing
+    assign rq_nearing_any[i] = rq_no_hit[i] && (rq_near_limit[i] ||
+        (rq_two_short[i] && column_bank[rq_view[i].bank]));
+    assign wq_nearing_any[i] = wq_no_hit[i] && (wq_near_limit[i] ||
+        (wq_two_short[i] && column_bank[wq_view[i].bank]));
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_after_near
+    assign rq_after_near[b] = prefix_or(rq_nearing_any & rq_in_bank[b]) << 1;
+    assign wq_after_near[b] = prefix_or(wq_nearing_any & wq_in_bank[b]) << 1;
+  end
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      rq_pass_near[i] = 1'b0;
+      wq_pass_near[i] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rq_pass_near[i] = rq_pass_near[i] | (rq_in_bank[b][i] & rq_after_near[b][i]);
+        wq_pass_near[i] = wq_pass_near[i] | (wq_in_bank[b][i] & wq_after_near[b][i]);
+      end
+      rq_pass_near[i] = rq_pass_near[i] && rq_view[i].valid;
+      wq_pass_near[i] = wq_pass_near[i] && wq_view[i].valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_pass_near_q <= '0;
+      wq_pass_near_q <= '0;
+    end else begin
+      rq_pass_near_q <= compact(rq_pass_near, rq_issued);
+      wq_pass_near_q <= compact(wq_pass_near, wq_issued);
+    end
+  end
+
+  // The first search under a new limit cannot trust flags formed against the old one, so it
+  // blocks behind every column of the issue registers, as a full near-limit block would.
+  logic [BYPASS_W-1:0] limit_q;
+  logic                limit_changed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= BYPASS_LIMIT_DEFAULT;
+    end else begin
+      limit_q <= cfg.bypass_limit;
+    end
+  end
+
+  assign limit_changed = cfg.bypass_limit != limit_q;
+
+  logic [COL_SLOTS-1:0] slot_pass_near;
+  bank_mask_t near_inflight;  // the issue registers take a request of the bank to the limit
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_slot_pass
+    assign slot_pass_near[s] = limit_changed ||
+        (sched_col_issue[s].write ? |(wq_named[s] & wq_pass_near_q) :
+                                    |(rq_named[s] & rq_pass_near_q));
+  end
+
+  always_comb begin
+    near_inflight = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if ((rd_column[s] || wr_column[s]) && sched_col_issue[s].write == sched_dir_write &&
+          slot_pass_near[s]) begin
+        near_inflight[sched_col_issue[s].bank] = 1'b1;
+      end
+    end
+  end
+
   // BANK-LIMIT BLOCKING
   // A hit is blocked when an older entry of its bank waits for another row and has reached the
-  // limit, or waits at all on a refresh-urgent bank. The near-limit mask marks hits behind a
-  // waiting entry one bypass short of the limit. The scheduler blocks those too while a column to
-  // the bank is in the issue registers, because that column's increment is not yet in the view.
+  // limit, or waits at all on a refresh-urgent bank. It is near-blocked when an older waiting
+  // entry is one bypass short and the column of the issue registers takes that entry to the limit.
   entry_mask_t [NUM_BANKS-1:0] limit_stopped;  // an older waiting entry at the limit is queued
   entry_mask_t [NUM_BANKS-1:0] near_stopped;  // an older waiting entry one short of it is queued
   entry_mask_t [NUM_BANKS-1:0] waiting_before;  // an older waiting entry is queued
@@ -188,7 +309,9 @@ module sbm_page_policy
     assign waiting = cur_conflict & cur_in_bank[b];
     assign bank_hits = cur_hit & cur_in_bank[b];
     assign limit_stopped[b] = prefix_or(waiting & cur_at_limit) << 1;
-    assign near_stopped[b] = prefix_or(waiting & cur_near_limit) << 1;
+    assign near_stopped[b] = (prefix_or(
+        waiting & cur_near_limit
+    ) << 1) & {QUEUE_DEPTH{near_inflight[b]}};
     assign waiting_before[b] = prefix_or(waiting) << 1;
     assign stopped[b] = limit_stopped[b] | (waiting_before[b] & {QUEUE_DEPTH{refresh_urgent[b]}});
 
@@ -212,10 +335,6 @@ module sbm_page_policy
       policy_near_blocked[i] = near && !cur_fwd[i];
     end
   end
-
-  // A precharge is wanted where a request of the search direction waits for another row and
-  // no unblocked hit of that direction is left, whatever the other queue holds.
-  assign policy_pre_want = cur_waiting & ~open_hit;
 
   // BYPASS COUNTING
   // A DRAM column passes each older ready entry of its queue and bank that waits for another
@@ -249,12 +368,8 @@ module sbm_page_policy
   // the counts of the next view. The entries marked this cycle are hits and leave.
   entry_mask_t rq_limiting;
   entry_mask_t wq_limiting;
-  entry_mask_t rq_nearing;
-  entry_mask_t wq_nearing;
   bank_mask_t  at_limit_d;
-  bank_mask_t  near_limit_d;
   bank_mask_t  at_limit_q;
-  bank_mask_t  near_limit_q;
   bank_mask_t  at_limit_prev_q;
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_limiting
@@ -267,25 +382,18 @@ module sbm_page_policy
         rq_at_limit[i] || rq_near_limit[i] : rq_at_limit[i]);
     assign wq_limiting[i] = wq_counted && (policy_wq_bypass_inc[i] ?
         wq_at_limit[i] || wq_near_limit[i] : wq_at_limit[i]);
-    assign rq_nearing[i] = rq_counted && (policy_rq_bypass_inc[i] ? rq_two_short[i] :
-        rq_near_limit[i]);
-    assign wq_nearing[i] = wq_counted && (policy_wq_bypass_inc[i] ? wq_two_short[i] :
-        wq_near_limit[i]);
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_limited
-    assign at_limit_d[b]   = |(rq_limiting & rq_in_bank[b]) || |(wq_limiting & wq_in_bank[b]);
-    assign near_limit_d[b] = |(rq_nearing & rq_in_bank[b]) || |(wq_nearing & wq_in_bank[b]);
+    assign at_limit_d[b] = |(rq_limiting & rq_in_bank[b]) || |(wq_limiting & wq_in_bank[b]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       at_limit_q      <= '0;
-      near_limit_q    <= '0;
       at_limit_prev_q <= '0;
     end else begin
       at_limit_q      <= at_limit_d;
-      near_limit_q    <= near_limit_d;
       at_limit_prev_q <= at_limit_q;
     end
   end
@@ -341,20 +449,61 @@ module sbm_page_policy
 
   assign policy_bank_hit = rd_hit_q | wr_hit_q;
 
+  // PENDING MATCH
+  // Each tag is compared with the open row of its bank. The tags leave the ports from flops and
+  // the open-row table is registered, so the flags are one cycle behind both, and a beat that
+  // enters its queue in cycle t is gone from them by the search of t+1.
+  bank_mask_t rd_pend_d;
+  bank_mask_t wr_pend_d;
+  bank_mask_t rd_pend_q;
+  bank_mask_t wr_pend_q;
+
+  always_comb begin
+    rd_pend_d = '0;
+    wr_pend_d = '0;
+    for (int k = 0; k < PEND_TAGS; k++) begin
+      if (rd_pend_tag[k].valid && timing_bank_ready[rd_pend_tag[k].bank].open &&
+          timing_bank_ready[rd_pend_tag[k].bank].row == rd_pend_tag[k].row) begin
+        rd_pend_d[rd_pend_tag[k].bank] = 1'b1;
+      end
+      if (wr_pend_tag[k].valid && timing_bank_ready[wr_pend_tag[k].bank].open &&
+          timing_bank_ready[wr_pend_tag[k].bank].row == wr_pend_tag[k].row) begin
+        wr_pend_d[wr_pend_tag[k].bank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pend_q <= '0;
+      wr_pend_q <= '0;
+    end else begin
+      rd_pend_q <= rd_pend_d;
+      wr_pend_q <= wr_pend_d;
+    end
+  end
+
   // AUTO-PRECHARGE
   // Open mode never sets the bit. A limited or refresh-urgent bank is closed there by a PRE.
+  logic       hold_on;
+  logic       adaptive;
   bank_mask_t page_match;
+  bank_mask_t pend_match;
   bank_mask_t limited;
   bank_mask_t incoming_hit;
 
-  assign page_match   = (column_bank & three_hits_q) | (~column_bank & two_hits_q);
-  assign limited      = at_limit_q | (near_limit_q & column_bank);
-  assign incoming_hit = sched_dir_write ? rd_hit_q : wr_hit_q;
+  assign hold_on = cfg.policy_hold != '0;
+  assign adaptive = cfg.policy_mode == POLICY_ADAPTIVE;
+  assign page_match = (column_bank & three_hits_q) | (~column_bank & two_hits_q);
+  assign pend_match = (rd_pend_q | wr_pend_q) & {NUM_BANKS{hold_on}};
+  assign limited = at_limit_q | near_inflight;
+  assign incoming_hit = sched_dir_write ? rd_hit_q | (rd_pend_q & {NUM_BANKS{hold_on}}) :
+      wr_hit_q | (wr_pend_q & {NUM_BANKS{hold_on}});
 
   always_comb begin
     case (cfg.policy_mode)
       POLICY_ADAPTIVE: begin
-        policy_ap_bank   = limited | refresh_urgent | ~page_match;
+        policy_ap_bank   = limited | refresh_urgent | ~(page_match | pend_match);
         policy_ap_switch = ~incoming_hit;
       end
       POLICY_OPEN: begin
@@ -367,6 +516,88 @@ module sbm_page_policy
       end
     endcase
   end
+
+  // HOLD LIMIT
+  // Every column without auto-precharge in adaptive mode holds its bank, and a queued hit ends
+  // the hold at once, so only a pending match alone keeps a bank held for long. The count starts
+  // at one in the column's issue cycle, so the hold runs out HOLD cycles after it.
+  entry_mask_t                             rq_any_hit;
+  entry_mask_t                             wq_any_hit;
+  bank_mask_t                              queued_hit_now;
+  bank_mask_t                              column_no_ap;
+  bank_mask_t                              column_ap;
+  bank_mask_t                              row_closing;
+  bank_mask_t                              hold_active_q;
+  logic        [NUM_BANKS-1:0][HOLD_W-1:0] hold_count_q;
+  bank_mask_t                              hold_out;
+  bank_mask_t                              held;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_any_hit
+    assign rq_any_hit[i] = rq_view[i].valid && !rq_view[i].issued && rq_view[i].hit &&
+        !rq_view[i].fwd;
+    assign wq_any_hit[i] = wq_view[i].valid && !wq_view[i].issued && wq_view[i].hit;
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_hit_now
+    assign queued_hit_now[b] = |(rq_any_hit & rq_in_bank[b]) || |(wq_any_hit & wq_in_bank[b]);
+  end
+
+  always_comb begin
+    column_no_ap = '0;
+    column_ap    = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (rd_column[s] || wr_column[s]) begin
+        if (sched_col_issue[s].ap) column_ap[sched_col_issue[s].bank] = 1'b1;
+        else column_no_ap[sched_col_issue[s].bank] = 1'b1;
+      end
+    end
+    row_closing = '0;
+    case (sched_row_issue.cmd)
+      ROW_ACT, ROW_PRE, ROW_REFPB: row_closing[sched_row_issue.bank] = 1'b1;
+      ROW_PREA, ROW_REFAB: row_closing = '1;
+      default: ;
+    endcase
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_hold
+    logic hold_start;
+    logic hold_end;
+
+    assign hold_start = column_no_ap[b] && adaptive && hold_on;
+    assign hold_end = column_ap[b] || column_no_ap[b] || row_closing[b] || queued_hit_now[b] ||
+        !timing_bank_ready[b].open;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_active_q[b] <= 1'b0;
+        hold_count_q[b]  <= '0;
+      end else begin
+        if (hold_start) begin
+          hold_active_q[b] <= 1'b1;
+          hold_count_q[b]  <= HOLD_W'(1);
+        end else if (hold_end) begin
+          hold_active_q[b] <= 1'b0;
+          hold_count_q[b]  <= '0;
+        end else if (hold_active_q[b] && hold_count_q[b] != '1) begin
+          hold_count_q[b] <= hold_count_q[b] + HOLD_W'(1);
+        end
+      end
+    end
+
+    assign hold_out[b] = hold_active_q[b] && (hold_count_q[b] >= cfg.policy_hold ||
+        at_limit_q[b] || refresh_urgent[b] || !adaptive);
+  end
+
+  // A bank is held from the issue cycle of its column until the hold runs out. A queued hit or
+  // a column of the issue registers to the bank keeps the PRE off, because the search may be
+  // choosing that hit in this very cycle.
+  assign held = (hold_active_q & ~hold_out) | (column_no_ap & {NUM_BANKS{adaptive && hold_on}});
+  assign policy_hold_close = hold_out & ~queued_hit_now & ~column_ap & ~column_no_ap;
+
+  // A precharge is wanted where a request of the search direction waits for another row and
+  // no unblocked hit of that direction is left, whatever the other queue holds, unless the bank
+  // is held for a pending beat.
+  assign policy_pre_want = cur_waiting & ~open_hit & ~held;
 
   // HIT BROADCASTS
   always_comb begin

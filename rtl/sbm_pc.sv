@@ -56,6 +56,7 @@ module sbm_pc
   bank_mask_t                                     policy_ap_bank;
   bank_mask_t                                     policy_ap_switch;
   bank_mask_t                                     policy_pre_want;
+  bank_mask_t                                     policy_hold_close;
   bank_mask_t                                     policy_bank_hit;
   logic                                           policy_bypass_event;
   logic                                           policy_disable_event;
@@ -68,6 +69,7 @@ module sbm_pc
   logic                                           sched_closed;
   bank_mask_t                                     sched_act_event;
   bank_mask_t                                     sched_hit_event;
+  logic                                           sched_hold_pre_event;
   logic        [             2:0]                 sched_busy_phases;
   ref_req_t                                       refresh_req;
   bank_mask_t                                     refresh_urgent;
@@ -124,6 +126,9 @@ module sbm_pc
       .sched_dir_write     (sched_dir_write),
       .sched_col_issue     (sched_col_issue),
       .sched_row_issue     (sched_row_issue),
+      .rd_pend_tag         ('0),
+      .wr_pend_tag         ('0),
+      .timing_bank_ready   (timing_bank_ready),
       .policy_hit_update   (policy_hit_update),
       .policy_rq_bypass_inc(policy_rq_bypass_inc),
       .policy_wq_bypass_inc(policy_wq_bypass_inc),
@@ -132,6 +137,7 @@ module sbm_pc
       .policy_ap_bank      (policy_ap_bank),
       .policy_ap_switch    (policy_ap_switch),
       .policy_pre_want     (policy_pre_want),
+      .policy_hold_close   (policy_hold_close),
       .policy_bank_hit     (policy_bank_hit),
       .policy_bypass_event (policy_bypass_event),
       .policy_disable_event(policy_disable_event)
@@ -196,6 +202,7 @@ module sbm_pc
       .policy_ap_bank         (policy_ap_bank),
       .policy_ap_switch       (policy_ap_switch),
       .policy_pre_want        (policy_pre_want),
+      .policy_hold_close      (policy_hold_close),
       .sched_col_issue        (sched_col_issue),
       .sched_row_issue        (sched_row_issue),
       .sched_dir_write        (sched_dir_write),
@@ -212,6 +219,7 @@ module sbm_pc
       .sched_closed           (sched_closed),
       .sched_act_event        (sched_act_event),
       .sched_hit_event        (sched_hit_event),
+      .sched_hold_pre_event   (sched_hold_pre_event),
       .sched_busy_phases      (sched_busy_phases)
   );
 
@@ -234,6 +242,7 @@ module sbm_pc
           hit: sched_hit_event,
           bypass: policy_bypass_event,
           policy_disable: policy_disable_event,
+          hold_pre: sched_hold_pre_event,
           busy_phases: sched_busy_phases
       };
 

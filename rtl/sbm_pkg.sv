@@ -306,6 +306,7 @@ package sbm_pkg;
     bank_mask_t hit;  // column issued to a page opened for an earlier column
     logic bypass;  // a column hit passed an older request of its bank
     logic policy_disable;  // a bank became bypass-limited
+    logic hold_pre;  // PRE chosen because a hold ran out
     logic [2:0] busy_phases;  // DFI data phases of this pseudo-channel carrying data
   } pc_event_t;
 
@@ -327,7 +328,7 @@ package sbm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_INIT_BASE = 12'h100;  // 16 entries, two words each
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CYCLE_LO = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CYCLE_HI = 12'h204;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_PC_BASE = 12'h210;  // per PC: bypass, disable, busy; stride 16
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_PC_BASE = 12'h210;  // per PC: bypass, disable, busy, hold PRE; stride 16
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ACT_BASE = 12'h400;  // per PC and bank; PC stride 64
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_BASE = 12'h500;
 
@@ -499,6 +500,7 @@ package sbm_pkg;
   } cfg_t;
 
   localparam logic [BYPASS_W-1:0] BYPASS_LIMIT_DEFAULT = 4'd8;
+  localparam logic [HOLD_W-1:0] POLICY_HOLD_DEFAULT = 6'd16;
   localparam logic [QCOUNT_W-1:0] WQ_HIGH_DEFAULT = 7'd48;
   localparam logic [QCOUNT_W-1:0] WQ_LOW_DEFAULT = 7'd16;
   localparam logic [QCOUNT_W-1:0] MIN_READ_BATCH_DEFAULT = 7'd16;

@@ -56,6 +56,7 @@ module sbm_regs
   logic hash_en_q;
   policy_mode_e policy_mode_q;
   logic [BYPASS_W-1:0] bypass_limit_q;
+  logic [HOLD_W-1:0] policy_hold_q;
   logic [QCOUNT_W-1:0] wq_low_q;
   logic [QCOUNT_W-1:0] wq_high_q;
   logic [QCOUNT_W-1:0] min_read_batch_q;
@@ -287,6 +288,7 @@ module sbm_regs
         W_POLICY: begin
           read_value[1:0] = policy_mode_q;
           read_value[7:4] = bypass_limit_q;
+          read_value[13:8] = policy_hold_q;
           value_bad = (wdata[1:0] == 2'd3) || (wdata[7:4] == '0);
         end
         W_WATERMARK: begin
@@ -389,6 +391,7 @@ module sbm_regs
       cnt_freeze_q      <= 1'b0;
       policy_mode_q     <= POLICY_ADAPTIVE;
       bypass_limit_q    <= BYPASS_LIMIT_DEFAULT;
+      policy_hold_q     <= POLICY_HOLD_DEFAULT;
       wq_low_q          <= WQ_LOW_DEFAULT;
       wq_high_q         <= WQ_HIGH_DEFAULT;
       min_read_batch_q  <= MIN_READ_BATCH_DEFAULT;
@@ -409,6 +412,7 @@ module sbm_regs
         W_POLICY: begin
           policy_mode_q  <= policy_mode_e'(wdata[1:0]);
           bypass_limit_q <= wdata[7:4];
+          policy_hold_q  <= wdata[13:8];
         end
         W_WATERMARK: begin
           wq_low_q  <= wdata[6:0];
@@ -484,6 +488,7 @@ module sbm_regs
     regs_cfg.map.hash_mask = hash_mask_q;
     regs_cfg.policy_mode = policy_mode_q;
     regs_cfg.bypass_limit = bypass_limit_q;
+    regs_cfg.policy_hold = policy_hold_q;
     regs_cfg.wq_high = wq_high_q;
     regs_cfg.wq_low = wq_low_q;
     regs_cfg.min_read_batch = min_read_batch_q;

@@ -36,6 +36,7 @@ module sbm_scheduler
     input  bank_mask_t                                       policy_ap_bank,
     input  bank_mask_t                                       policy_ap_switch,
     input  bank_mask_t                                       policy_pre_want,
+    input  bank_mask_t                                       policy_hold_close,
     output col_issue_t    [   COL_SLOTS-1:0]                 sched_col_issue,
     output row_cmd_t                                         sched_row_issue,
     output logic                                             sched_dir_write,
@@ -52,6 +53,7 @@ module sbm_scheduler
     output logic                                             sched_closed,
     output bank_mask_t                                       sched_act_event,
     output bank_mask_t                                       sched_hit_event,
+    output logic                                             sched_hold_pre_event,
     output logic          [             2:0]                 sched_busy_phases
 );
 
@@ -583,6 +585,8 @@ module sbm_scheduler
   logic                   act_valid;
   bank_mask_t             act_bank_ok;
   bank_mask_t             pre_cand;
+  bank_mask_t             hold_cand;
+  logic                   hold_pre_q;
 
   assign cur_view  = dir_write_q ? wq_view : rq_view;
   assign cur_taken = dir_write_q ? wq_taken : rq_taken;
@@ -611,11 +615,14 @@ module sbm_scheduler
     end
   end
 
-  assign pre_cand = policy_pre_want & pre_ok;
+  assign pre_cand  = policy_pre_want & pre_ok;
+  assign hold_cand = policy_hold_close & pre_ok;
 
   always_comb begin
     if (urgent_row_cmd.cmd != ROW_NOP) begin
       row_issue_d = urgent_row_cmd;
+    end else if (|hold_cand) begin
+      row_issue_d = '{cmd: ROW_PRE, bank: first_bank(hold_cand), row: '0};
     end else if (act_valid) begin
       row_issue_d = act_cmd;
     end else if (|pre_cand) begin
@@ -629,11 +636,15 @@ module sbm_scheduler
     if (!rst_n) begin
       col_issue_q <= '0;
       row_issue_q <= '{cmd: ROW_NOP, bank: '0, row: '0};
+      hold_pre_q  <= 1'b0;
     end else begin
       col_issue_q <= col_issue_d;
       row_issue_q <= row_issue_d;
+      hold_pre_q  <= urgent_row_cmd.cmd == ROW_NOP && |hold_cand;
     end
   end
+
+  assign sched_hold_pre_event = hold_pre_q;
 
   // BATCH UPDATE
   logic [1:0] write_inserts;
