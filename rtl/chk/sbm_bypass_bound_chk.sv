@@ -23,17 +23,22 @@ module sbm_bypass_bound_chk
     count_t [QUEUE_DEPTH-1:0] count;
   } tally_t;
 
-  // The bound holds for the limit in force, so it is checked only while the limit never dropped.
+  // A column is held to the limit in force when it was chosen, one cycle before its issue. Counts
+  // above a lowered limit are kept, so the checks of the counts against the limit stop once the
+  // limit has dropped, while the check of every bypass goes on.
   logic [BYPASS_W-1:0] limit_q;
   logic                limit_dropped_q;
   logic                limit_dropped;
+  logic                started_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_q         <= '0;
       limit_dropped_q <= 1'b0;
+      started_q       <= 1'b0;
     end else begin
-      limit_q <= cfg.bypass_limit;
+      limit_q   <= cfg.bypass_limit;
+      started_q <= 1'b1;
       if (limit_dropped) limit_dropped_q <= 1'b1;
     end
   end
@@ -122,21 +127,22 @@ module sbm_bypass_bound_chk
   end
 
   // YOUNGER HITS OF LIMITED BANKS
-  // A column issued past a waiting entry whose count has reached the limit would take it over.
+  // A column issued past a waiting entry whose count has reached the limit of its choice would
+  // take it over. This holds across every change of the limit.
   logic passes_limited;
 
   always_comb begin
     passes_limited = 1'b0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((rq_passed[i] && rq_view[i].bypass >= cfg.bypass_limit) ||
-          (wq_passed[i] && wq_view[i].bypass >= cfg.bypass_limit)) begin
+      if ((rq_passed[i] && rq_view[i].bypass >= limit_q) ||
+          (wq_passed[i] && wq_view[i].bypass >= limit_q)) begin
         passes_limited = 1'b1;
       end
     end
   end
 
   limited_bank_takes_no_younger_hit :
-  assert property (@(posedge clk) disable iff (!rst_n || limit_dropped) !passes_limited);
+  assert property (@(posedge clk) disable iff (!rst_n || !started_q) !passes_limited);
 
   // BYPASS BOUND
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
@@ -165,10 +171,10 @@ module sbm_bypass_bound_chk
     assert property (@(posedge clk) disable iff (!rst_n || limit_dropped)
         wq_view[i].valid |-> wq_tally_q.count[i] <= count_t'(cfg.bypass_limit));
     rq_bypass_count_exact :
-    assert property (@(posedge clk) disable iff (!rst_n || limit_dropped)
+    assert property (@(posedge clk) disable iff (!rst_n)
         rq_view[i].valid |-> rq_tally_q.count[i] == count_t'(rq_view[i].bypass));
     wq_bypass_count_exact :
-    assert property (@(posedge clk) disable iff (!rst_n || limit_dropped)
+    assert property (@(posedge clk) disable iff (!rst_n)
         wq_view[i].valid |-> wq_tally_q.count[i] == count_t'(wq_view[i].bypass));
   end
 

@@ -14,6 +14,9 @@ module sbm_page_policy_chk
     input logic                          sched_dir_write,
     input col_issue_t  [  COL_SLOTS-1:0] sched_col_issue,
     input row_cmd_t                      sched_row_issue,
+    input pend_tag_t   [  PEND_TAGS-1:0] rd_pend_tag,
+    input pend_tag_t   [  PEND_TAGS-1:0] wr_pend_tag,
+    input bank_ready_t [  NUM_BANKS-1:0] timing_bank_ready,
     input hit_update_t [HIT_UPDATES-1:0] policy_hit_update,
     input logic        [QUEUE_DEPTH-1:0] policy_rq_bypass_inc,
     input logic        [QUEUE_DEPTH-1:0] policy_wq_bypass_inc,
@@ -22,6 +25,7 @@ module sbm_page_policy_chk
     input bank_mask_t                    policy_ap_bank,
     input bank_mask_t                    policy_ap_switch,
     input bank_mask_t                    policy_pre_want,
+    input bank_mask_t                    policy_hold_close,
     input bank_mask_t                    policy_bank_hit,
     input logic                          policy_bypass_event,
     input logic                          policy_disable_event
@@ -101,17 +105,123 @@ module sbm_page_policy_chk
     end
   end
 
+  // Near-limit passes, kept by payload pointer from the cycle of the choice
+  // A column chosen in the previous cycle takes a request to the limit when it is younger than
+  // a request of its bank without a hit whose count is one short of the limit, or two short with
+  // a column to the bank still to add its increment. The first cycle of a new limit blocks behind
+  // every column of the issue registers.
+  logic [QUEUE_DEPTH-1:0] ref_rd_pass_by_ptr;
+  logic [QUEUE_DEPTH-1:0] ref_wr_pass_by_ptr;
+  logic [QUEUE_DEPTH-1:0] ref_rd_pass_by_ptr_q;
+  logic [QUEUE_DEPTH-1:0] ref_wr_pass_by_ptr_q;
+
+  function automatic logic nearing(input q_view_t entry, input bank_mask_t issue_banks);
+    return entry.valid && !entry.issued && !entry.hit &&
+        (32'(entry.bypass) + 1 == 32'(cfg.bypass_limit) ||
+         (cfg.bypass_limit > 1 && 32'(entry.bypass) + 2 == 32'(cfg.bypass_limit) &&
+          issue_banks[entry.bank]));
+  endfunction
+
+  always_comb begin
+    ref_rd_pass_by_ptr = '0;
+    ref_wr_pass_by_ptr = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (rq_view[i].valid && nearing(
+                rq_view[j], ref_column_bank
+            ) && rq_view[j].bank == rq_view[i].bank) begin
+          ref_rd_pass_by_ptr[rq_view[i].ptr] = 1'b1;
+        end
+        if (wq_view[i].valid && nearing(
+                wq_view[j], ref_column_bank
+            ) && wq_view[j].bank == wq_view[i].bank) begin
+          ref_wr_pass_by_ptr[wq_view[i].ptr] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [BYPASS_W-1:0] ref_limit_q;
+  logic                ref_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_rd_pass_by_ptr_q <= '0;
+      ref_wr_pass_by_ptr_q <= '0;
+      ref_limit_q          <= '0;
+      ref_started_q        <= 1'b0;
+    end else begin
+      ref_rd_pass_by_ptr_q <= ref_rd_pass_by_ptr;
+      ref_wr_pass_by_ptr_q <= ref_wr_pass_by_ptr;
+      ref_limit_q          <= cfg.bypass_limit;
+      ref_started_q        <= 1'b1;
+    end
+  end
+
+  bank_mask_t ref_near_inflight;
+
+  always_comb begin
+    ref_near_inflight = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (ref_column[s] && sched_col_issue[s].write == sched_dir_write &&
+          (cfg.bypass_limit != ref_limit_q || !ref_started_q ||
+           (sched_col_issue[s].write ? ref_wr_pass_by_ptr_q[sched_col_issue[s].ptr] :
+                                       ref_rd_pass_by_ptr_q[sched_col_issue[s].ptr]))) begin
+        ref_near_inflight[sched_col_issue[s].bank] = 1'b1;
+      end
+    end
+  end
+
+  // Pending matches against the open rows, registered
+  bank_mask_t ref_rd_pend_q;
+  bank_mask_t ref_wr_pend_q;
+
+  function automatic bank_mask_t pending(input pend_tag_t [PEND_TAGS-1:0] tags);
+    bank_mask_t result;
+    result = '0;
+    for (int k = 0; k < PEND_TAGS; k++) begin
+      if (tags[k].valid && timing_bank_ready[tags[k].bank].open &&
+          timing_bank_ready[tags[k].bank].row == tags[k].row) begin
+        result[tags[k].bank] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_rd_pend_q <= '0;
+      ref_wr_pend_q <= '0;
+    end else begin
+      ref_rd_pend_q <= pending(rd_pend_tag);
+      ref_wr_pend_q <= pending(wr_pend_tag);
+    end
+  end
+
+  // Hold state, formed below
+  logic                          ref_adaptive;
+  logic                          ref_hold_on;
+  bank_mask_t                    ref_hit_now;
+  bank_mask_t                    ref_no_ap_column;
+  bank_mask_t                    ref_any_column;
+  bank_mask_t                    ref_row_touch;
+  bank_mask_t                    ref_hold_q;
+  int unsigned                   ref_hold_cycles_q [NUM_BANKS];
+  bank_mask_t                    ref_hold_over;
+  bank_mask_t                    ref_held;
+  bank_mask_t                    ref_hold_close;
+
   // Blocking and precharge wishes of the search direction
   // The bank field of an empty position has no reset value, so it is read only behind the valid
   // bit, and the flags of an empty position are not compared.
-  bank_mask_t                   ref_stop;
-  bank_mask_t                   ref_near;
-  bank_mask_t                   ref_unblocked_hit;
-  bank_mask_t                   ref_waiting;
-  logic       [QUEUE_DEPTH-1:0] ref_blocked;
-  logic       [QUEUE_DEPTH-1:0] ref_near_blocked;
-  bank_mask_t                   ref_pre_want;
-  logic       [QUEUE_DEPTH-1:0] cur_valid;
+  bank_mask_t                    ref_stop;
+  bank_mask_t                    ref_near;
+  bank_mask_t                    ref_unblocked_hit;
+  bank_mask_t                    ref_waiting;
+  logic        [QUEUE_DEPTH-1:0] ref_blocked;
+  logic        [QUEUE_DEPTH-1:0] ref_near_blocked;
+  bank_mask_t                    ref_pre_want;
+  logic        [QUEUE_DEPTH-1:0] cur_valid;
 
   always_comb begin
     ref_stop = '0;
@@ -123,7 +233,8 @@ module sbm_page_policy_chk
       entry = view_of(sched_dir_write, i);
       cur_valid[i] = entry.valid;
       ref_blocked[i] = entry.valid && ref_stop[entry.bank] && (sched_dir_write || !entry.fwd);
-      ref_near_blocked[i] = entry.valid && ref_near[entry.bank] && (sched_dir_write || !entry.fwd);
+      ref_near_blocked[i] = entry.valid && ref_near[entry.bank] && ref_near_inflight[entry.bank] &&
+          (sched_dir_write || !entry.fwd);
       if (takes_page(entry, sched_dir_write)) begin
         if (entry.hit) begin
           if (!ref_stop[entry.bank]) ref_unblocked_hit[entry.bank] = 1'b1;
@@ -136,7 +247,7 @@ module sbm_page_policy_chk
         end
       end
     end
-    ref_pre_want = ref_waiting & ~ref_unblocked_hit;
+    ref_pre_want = ref_waiting & ~ref_unblocked_hit & ~ref_held;
   end
 
   // Page match, hits per direction and limited banks for the next cycle
@@ -144,14 +255,12 @@ module sbm_page_policy_chk
   bank_mask_t                             ref_rd_hit_d;
   bank_mask_t                             ref_wr_hit_d;
   bank_mask_t                             ref_limited_d;
-  bank_mask_t                             ref_near_d;
 
   always_comb begin
     ref_hits = '0;
     ref_rd_hit_d = '0;
     ref_wr_hit_d = '0;
     ref_limited_d = '0;
-    ref_near_d = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       if (queued_hit(rq_view[i], 1'b0) && !ref_rd_named[i]) begin
         ref_rd_hit_d[rq_view[i].bank] = 1'b1;
@@ -165,16 +274,10 @@ module sbm_page_policy_chk
         if (32'(rq_view[i].bypass) + 32'(ref_rq_inc[i]) >= 32'(cfg.bypass_limit)) begin
           ref_limited_d[rq_view[i].bank] = 1'b1;
         end
-        if (32'(rq_view[i].bypass) + 32'(ref_rq_inc[i]) + 1 == 32'(cfg.bypass_limit)) begin
-          ref_near_d[rq_view[i].bank] = 1'b1;
-        end
       end
       if (takes_page(wq_view[i], 1'b1) && !ref_wr_named[i]) begin
         if (32'(wq_view[i].bypass) + 32'(ref_wq_inc[i]) >= 32'(cfg.bypass_limit)) begin
           ref_limited_d[wq_view[i].bank] = 1'b1;
-        end
-        if (32'(wq_view[i].bypass) + 32'(ref_wq_inc[i]) + 1 == 32'(cfg.bypass_limit)) begin
-          ref_near_d[wq_view[i].bank] = 1'b1;
         end
       end
     end
@@ -184,7 +287,6 @@ module sbm_page_policy_chk
   bank_mask_t                             ref_rd_hit_q;
   bank_mask_t                             ref_wr_hit_q;
   bank_mask_t                             ref_limited_q;
-  bank_mask_t                             ref_near_q;
   bank_mask_t                             ref_limited_prev_q;
   logic                                   ref_bypass_event_q;
 
@@ -194,7 +296,6 @@ module sbm_page_policy_chk
       ref_rd_hit_q       <= '0;
       ref_wr_hit_q       <= '0;
       ref_limited_q      <= '0;
-      ref_near_q         <= '0;
       ref_limited_prev_q <= '0;
       ref_bypass_event_q <= 1'b0;
     end else begin
@@ -202,9 +303,64 @@ module sbm_page_policy_chk
       ref_rd_hit_q       <= ref_rd_hit_d;
       ref_wr_hit_q       <= ref_wr_hit_d;
       ref_limited_q      <= ref_limited_d;
-      ref_near_q         <= ref_near_d;
       ref_limited_prev_q <= ref_limited_q;
       ref_bypass_event_q <= |{ref_rq_inc, ref_wq_inc};
+    end
+  end
+
+  // Holds
+  // A bank is held from the issue of a column without auto-precharge in adaptive mode with HOLD
+  // set, counting cycles from 1, until a queued hit, a close, another column or the end of the
+  // count. A limited or refresh-urgent bank, or a mode other than adaptive, ends it at once.
+  assign ref_adaptive = cfg.policy_mode == POLICY_ADAPTIVE;
+  assign ref_hold_on  = cfg.policy_hold != 0;
+
+  always_comb begin
+    ref_hit_now = '0;
+    ref_no_ap_column = '0;
+    ref_any_column = '0;
+    ref_row_touch = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (queued_hit(rq_view[i], 1'b0)) ref_hit_now[rq_view[i].bank] = 1'b1;
+      if (queued_hit(wq_view[i], 1'b1)) ref_hit_now[wq_view[i].bank] = 1'b1;
+    end
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (ref_column[s]) begin
+        ref_any_column[sched_col_issue[s].bank] = 1'b1;
+        if (!sched_col_issue[s].ap) ref_no_ap_column[sched_col_issue[s].bank] = 1'b1;
+      end
+    end
+    if (sched_row_issue.cmd == ROW_PREA || sched_row_issue.cmd == ROW_REFAB) ref_row_touch = '1;
+    if (sched_row_issue.cmd == ROW_ACT || sched_row_issue.cmd == ROW_PRE ||
+        sched_row_issue.cmd == ROW_REFPB) begin
+      ref_row_touch[sched_row_issue.bank] = 1'b1;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      ref_hold_over[b] = ref_hold_q[b] && (ref_hold_cycles_q[b] >= 32'(cfg.policy_hold) ||
+                                           ref_limited_q[b] || refresh_urgent[b] || !ref_adaptive);
+      ref_held[b] = (ref_hold_q[b] && !ref_hold_over[b]) ||
+          (ref_no_ap_column[b] && ref_adaptive && ref_hold_on);
+      ref_hold_close[b] = ref_hold_over[b] && !ref_hit_now[b] && !ref_any_column[b];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_hold_q <= '0;
+      for (int b = 0; b < NUM_BANKS; b++) ref_hold_cycles_q[b] <= 0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ref_no_ap_column[b] && ref_adaptive && ref_hold_on) begin
+          ref_hold_q[b] <= 1'b1;
+          ref_hold_cycles_q[b] <= 1;
+        end else if (ref_any_column[b] || ref_row_touch[b] || ref_hit_now[b] ||
+                     !timing_bank_ready[b].open) begin
+          ref_hold_q[b] <= 1'b0;
+          ref_hold_cycles_q[b] <= 0;
+        end else if (ref_hold_q[b] && ref_hold_cycles_q[b] < 63) begin
+          ref_hold_cycles_q[b] <= ref_hold_cycles_q[b] + 1;
+        end
+      end
     end
   end
 
@@ -217,8 +373,9 @@ module sbm_page_policy_chk
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic match;
       logic limited;
-      match   = 32'(ref_hits_q[b]) >= 2 + 32'(ref_column_bank[b]);
-      limited = ref_limited_q[b] || (ref_near_q[b] && ref_column_bank[b]);
+      match   = 32'(ref_hits_q[b]) >= 2 + 32'(ref_column_bank[b]) ||
+          (ref_hold_on && (ref_rd_pend_q[b] || ref_wr_pend_q[b]));
+      limited = ref_limited_q[b] || ref_near_inflight[b];
       case (cfg.policy_mode)
         POLICY_CLOSED: begin
           ref_ap_bank[b]   = 1'b1;
@@ -229,8 +386,9 @@ module sbm_page_policy_chk
           ref_ap_switch[b] = 1'b0;
         end
         default: begin
-          ref_ap_bank[b]   = !match || limited || refresh_urgent[b];
-          ref_ap_switch[b] = !(sched_dir_write ? ref_rd_hit_q[b] : ref_wr_hit_q[b]);
+          ref_ap_bank[b] = !match || limited || refresh_urgent[b];
+          ref_ap_switch[b] = !(sched_dir_write ? ref_rd_hit_q[b] || (ref_hold_on && ref_rd_pend_q[b]) :
+                                                 ref_wr_hit_q[b] || (ref_hold_on && ref_wr_pend_q[b]));
         end
       endcase
     end
@@ -317,6 +475,10 @@ module sbm_page_policy_chk
   assert property (@(posedge clk) disable iff (!rst_n) policy_pre_want == ref_pre_want)
   else $error("page policy: precharge wishes %h, reference %h", policy_pre_want, ref_pre_want);
 
+  a_hold_close :
+  assert property (@(posedge clk) disable iff (!rst_n) policy_hold_close == ref_hold_close)
+  else $error("page policy: hold closes %h, reference %h", policy_hold_close, ref_hold_close);
+
   a_ap_bank :
   assert property (@(posedge clk) disable iff (!rst_n) policy_ap_bank == ref_ap_bank)
   else $error("page policy: auto-precharge banks %h, reference %h", policy_ap_bank, ref_ap_bank);
@@ -386,7 +548,6 @@ module sbm_page_policy_chk
   end
 
   // BYPASS BOUND
-  // The bound holds for the limit in force, so it is checked only while the limit never dropped.
   logic [BYPASS_W-1:0] limit_q;
   logic                limit_dropped_q;
   logic                limit_dropped;
@@ -403,13 +564,16 @@ module sbm_page_policy_chk
 
   assign limit_dropped = limit_dropped_q || cfg.bypass_limit < limit_q;
 
+  // Each increment is held to the limit in force when its column was chosen, a cycle earlier,
+  // whatever the limit did since. Counts above a lowered limit are kept, so the count checks stop
+  // once the limit has dropped.
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
     rq_increment_below_limit :
-    assert property (@(posedge clk) disable iff (!rst_n || limit_dropped)
-        policy_rq_bypass_inc[i] |-> rq_view[i].bypass < cfg.bypass_limit);
+    assert property (@(posedge clk) disable iff (!rst_n || !ref_started_q)
+        policy_rq_bypass_inc[i] |-> rq_view[i].bypass < ref_limit_q);
     wq_increment_below_limit :
-    assert property (@(posedge clk) disable iff (!rst_n || limit_dropped)
-        policy_wq_bypass_inc[i] |-> wq_view[i].bypass < cfg.bypass_limit);
+    assert property (@(posedge clk) disable iff (!rst_n || !ref_started_q)
+        policy_wq_bypass_inc[i] |-> wq_view[i].bypass < ref_limit_q);
     rq_count_within_limit :
     assert property (@(posedge clk) disable iff (!rst_n || limit_dropped)
         rq_view[i].valid |-> rq_view[i].bypass <= cfg.bypass_limit);
@@ -430,6 +594,9 @@ bind sbm_page_policy sbm_page_policy_chk u_sbm_page_policy_chk (
     .sched_dir_write     (sched_dir_write),
     .sched_col_issue     (sched_col_issue),
     .sched_row_issue     (sched_row_issue),
+    .rd_pend_tag         (rd_pend_tag),
+    .wr_pend_tag         (wr_pend_tag),
+    .timing_bank_ready   (timing_bank_ready),
     .policy_hit_update   (policy_hit_update),
     .policy_rq_bypass_inc(policy_rq_bypass_inc),
     .policy_wq_bypass_inc(policy_wq_bypass_inc),
@@ -438,6 +605,7 @@ bind sbm_page_policy sbm_page_policy_chk u_sbm_page_policy_chk (
     .policy_ap_bank      (policy_ap_bank),
     .policy_ap_switch    (policy_ap_switch),
     .policy_pre_want     (policy_pre_want),
+    .policy_hold_close   (policy_hold_close),
     .policy_bank_hit     (policy_bank_hit),
     .policy_bypass_event (policy_bypass_event),
     .policy_disable_event(policy_disable_event)
