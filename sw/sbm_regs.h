@@ -28,6 +28,8 @@
 #define SBM_POLICY_MODE_OPEN        2u
 #define SBM_POLICY_BYPASS_LIMIT_SHIFT 4
 #define SBM_POLICY_BYPASS_LIMIT_MASK (0xFu << SBM_POLICY_BYPASS_LIMIT_SHIFT)
+#define SBM_POLICY_HOLD_SHIFT       8
+#define SBM_POLICY_HOLD_MASK        (0x3Fu << SBM_POLICY_HOLD_SHIFT)
 
 #define SBM_WATERMARK               0x014u
 #define SBM_WATERMARK_WQ_LOW_SHIFT  0
@@ -138,6 +140,7 @@
 #define SBM_CNT_BYPASS(c)           (0x210u + 16u * (c))
 #define SBM_CNT_DISABLE(c)          (0x214u + 16u * (c))
 #define SBM_CNT_BUSY(c)             (0x218u + 16u * (c))
+#define SBM_CNT_HOLD_PRE(c)         (0x21Cu + 16u * (c))
 #define SBM_CNT_ACT(c, b)           (0x400u + 64u * (c) + 4u * (b))
 #define SBM_CNT_HIT(c, b)           (0x500u + 64u * (c) + 4u * (b))
 

@@ -46,8 +46,13 @@ constexpr uint32_t kModeClosed = 0;
 constexpr uint32_t kModeAdaptive = 1;
 constexpr uint32_t kModeOpen = 2;
 
-inline uint32_t policy(uint32_t mode, uint32_t bypass_limit) { return (mode & 3) | (bypass_limit & 15) << 4; }
+constexpr uint32_t kPolicyHoldReset = 16;
+
+inline uint32_t policy(uint32_t mode, uint32_t bypass_limit, uint32_t hold = kPolicyHoldReset) {
+  return (mode & 3) | (bypass_limit & 15) << 4 | (hold & 63) << 8;
+}
 inline uint32_t policy_bypass_limit(uint32_t value) { return (value >> 4) & 15; }
+inline uint32_t policy_hold(uint32_t value) { return (value >> 8) & 63; }
 inline uint32_t watermark(uint32_t low, uint32_t high) { return (low & 127) | (high & 127) << 8; }
 inline uint32_t batch(uint32_t min_read, uint32_t max_write) { return (min_read & 127) | (max_write & 127) << 8; }
 inline uint32_t refresh(bool all_bank, uint32_t postpone, uint32_t pullin) {

@@ -58,6 +58,7 @@ std::vector<Field> register_table() {
   add("STATUS.SR_ACTIVE", 0x008, 3, 1, 0, Access::kRo, SBM_STATUS, SBM_STATUS_SR_ACTIVE);
   add("POLICY.MODE", 0x010, 0, 2, 1, Access::kRw, SBM_POLICY, SBM_POLICY_MODE_MASK);
   add("POLICY.BYPASS_LIMIT", 0x010, 4, 4, 8, Access::kRw, SBM_POLICY, SBM_POLICY_BYPASS_LIMIT_MASK);
+  add("POLICY.HOLD", 0x010, 8, 6, 16, Access::kRw, SBM_POLICY, SBM_POLICY_HOLD_MASK);
   add("WATERMARK.WQ_LOW", 0x014, 0, 7, 16, Access::kRw, SBM_WATERMARK, SBM_WATERMARK_WQ_LOW_MASK);
   add("WATERMARK.WQ_HIGH", 0x014, 8, 7, 48, Access::kRw, SBM_WATERMARK, SBM_WATERMARK_WQ_HIGH_MASK);
   add("BATCH.MIN_READ_BATCH", 0x018, 0, 7, 16, Access::kRw, SBM_BATCH, SBM_BATCH_MIN_READ_MASK);
@@ -118,6 +119,7 @@ std::vector<Counter> counter_table() {
     table.push_back({"CNT_BYPASS" + pc, 0x210 + 16 * c, SBM_CNT_BYPASS(c)});
     table.push_back({"CNT_DISABLE" + pc, 0x214 + 16 * c, SBM_CNT_DISABLE(c)});
     table.push_back({"CNT_BUSY" + pc, 0x218 + 16 * c, SBM_CNT_BUSY(c)});
+    table.push_back({"CNT_HOLD_PRE" + pc, 0x21c + 16 * c, SBM_CNT_HOLD_PRE(c)});
     for (unsigned b = 0; b < 16; b++) {
       std::string index = "[" + std::to_string(c) + "][" + std::to_string(b) + "]";
       table.push_back({"CNT_ACT" + index, 0x400 + 64 * c + 4 * b, SBM_CNT_ACT(c, b)});
@@ -140,8 +142,10 @@ std::vector<WriteCase> write_cases() {
       {"CTRL", SBM_CTRL, {SBM_CTRL_SR_REQ | SBM_CTRL_CNT_FREEZE, 0xfffffff0u | SBM_CTRL_CNT_FREEZE}},
       {"POLICY",
        SBM_POLICY,
-       {SBM_POLICY_MODE_OPEN << SBM_POLICY_MODE_SHIFT | 3u << SBM_POLICY_BYPASS_LIMIT_SHIFT,
-        0xffffff0cu | SBM_POLICY_MODE_CLOSED << SBM_POLICY_MODE_SHIFT | 15u << SBM_POLICY_BYPASS_LIMIT_SHIFT}},
+       {SBM_POLICY_MODE_OPEN << SBM_POLICY_MODE_SHIFT | 3u << SBM_POLICY_BYPASS_LIMIT_SHIFT |
+            5u << SBM_POLICY_HOLD_SHIFT,
+        0xffffc00cu | SBM_POLICY_MODE_CLOSED << SBM_POLICY_MODE_SHIFT | 15u << SBM_POLICY_BYPASS_LIMIT_SHIFT |
+            63u << SBM_POLICY_HOLD_SHIFT}},
       {"WATERMARK",
        SBM_WATERMARK,
        {5u << SBM_WATERMARK_WQ_LOW_SHIFT | 64u << SBM_WATERMARK_WQ_HIGH_SHIFT,

@@ -40,7 +40,7 @@ class RegAccess : public RegisterTest {
     // Value rules
     expect_rejected(h, reg::kPolicy, reg::policy(3, 8));
     expect_rejected(h, reg::kPolicy, reg::policy(1, 0));
-    expect_written(h, reg::kPolicy, 0xfffffff2u, 0x000000f2u);
+    expect_written(h, reg::kPolicy, 0xfffffff2u, 0x00003ff2u);
     expect_written(h, reg::kPolicy, reg::policy(1, 8), reg::policy(1, 8));
     expect_rejected(h, reg::kWatermark, reg::watermark(48, 48));
     expect_rejected(h, reg::kWatermark, reg::watermark(50, 48));
