@@ -2,63 +2,65 @@
 module sbm_axi_port
   import sbm_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only the address map is used here
-    input  cfg_t                                          cfg,
+    input  cfg_t                                             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                          port_enable,
-    input  logic                                          axi_awvalid,
-    output logic                                          axi_awready,
-    input  logic       [   AXI_ID_W-1:0]                  axi_awid,
-    input  logic       [ AXI_ADDR_W-1:0]                  axi_awaddr,
-    input  logic       [  AXI_LEN_W-1:0]                  axi_awlen,
-    input  logic       [            2:0]                  axi_awsize,
-    input  logic       [            1:0]                  axi_awburst,
+    input  logic                                             port_enable,
+    input  logic                                             axi_awvalid,
+    output logic                                             axi_awready,
+    input  logic       [   AXI_ID_W-1:0]                     axi_awid,
+    input  logic       [ AXI_ADDR_W-1:0]                     axi_awaddr,
+    input  logic       [  AXI_LEN_W-1:0]                     axi_awlen,
+    input  logic       [            2:0]                     axi_awsize,
+    input  logic       [            1:0]                     axi_awburst,
     /* verilator lint_off UNUSEDSIGNAL */  // exclusive access is served as a normal one
-    input  logic                                          axi_awlock,
+    input  logic                                             axi_awlock,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [  AXI_QOS_W-1:0]                  axi_awqos,
-    input  logic                                          axi_wvalid,
-    output logic                                          axi_wready,
-    input  logic       [ AXI_DATA_W-1:0]                  axi_wdata,
-    input  logic       [ AXI_STRB_W-1:0]                  axi_wstrb,
-    input  logic                                          axi_wlast,
-    output logic                                          axi_bvalid,
-    input  logic                                          axi_bready,
-    output logic       [   AXI_ID_W-1:0]                  axi_bid,
-    output logic       [            1:0]                  axi_bresp,
-    input  logic                                          axi_arvalid,
-    output logic                                          axi_arready,
-    input  logic       [   AXI_ID_W-1:0]                  axi_arid,
-    input  logic       [ AXI_ADDR_W-1:0]                  axi_araddr,
-    input  logic       [  AXI_LEN_W-1:0]                  axi_arlen,
-    input  logic       [            2:0]                  axi_arsize,
-    input  logic       [            1:0]                  axi_arburst,
+    input  logic       [  AXI_QOS_W-1:0]                     axi_awqos,
+    input  logic                                             axi_wvalid,
+    output logic                                             axi_wready,
+    input  logic       [ AXI_DATA_W-1:0]                     axi_wdata,
+    input  logic       [ AXI_STRB_W-1:0]                     axi_wstrb,
+    input  logic                                             axi_wlast,
+    output logic                                             axi_bvalid,
+    input  logic                                             axi_bready,
+    output logic       [   AXI_ID_W-1:0]                     axi_bid,
+    output logic       [            1:0]                     axi_bresp,
+    input  logic                                             axi_arvalid,
+    output logic                                             axi_arready,
+    input  logic       [   AXI_ID_W-1:0]                     axi_arid,
+    input  logic       [ AXI_ADDR_W-1:0]                     axi_araddr,
+    input  logic       [  AXI_LEN_W-1:0]                     axi_arlen,
+    input  logic       [            2:0]                     axi_arsize,
+    input  logic       [            1:0]                     axi_arburst,
     /* verilator lint_off UNUSEDSIGNAL */  // exclusive access is served as a normal one
-    input  logic                                          axi_arlock,
+    input  logic                                             axi_arlock,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [  AXI_QOS_W-1:0]                  axi_arqos,
-    output logic                                          axi_rvalid,
-    input  logic                                          axi_rready,
-    output logic       [   AXI_ID_W-1:0]                  axi_rid,
-    output logic       [ AXI_DATA_W-1:0]                  axi_rdata,
-    output logic       [            1:0]                  axi_rresp,
-    output logic                                          axi_rlast,
-    input  logic                                          port_urgent,
-    output logic                                          port_rd_valid,
-    output rd_access_t                                    port_rd_access,
-    input  logic                                          port_rd_ready,
-    output logic                                          port_wr_valid,
-    output wr_access_t                                    port_wr_access,
-    input  logic                                          port_wr_ready,
-    input  logic       [     NUM_PC-1:0]                  rr_fill_valid,
-    input  logic       [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
-    output logic                                          port_rr_read_valid,
-    output logic       [       PC_W-1:0]                  port_rr_read_pc,
-    output logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot,
-    input  logic       [ AXI_DATA_W-1:0]                  rr_port_read_data,
-    output logic                                          port_active
+    input  logic       [  AXI_QOS_W-1:0]                     axi_arqos,
+    output logic                                             axi_rvalid,
+    input  logic                                             axi_rready,
+    output logic       [   AXI_ID_W-1:0]                     axi_rid,
+    output logic       [ AXI_DATA_W-1:0]                     axi_rdata,
+    output logic       [            1:0]                     axi_rresp,
+    output logic                                             axi_rlast,
+    input  logic                                             port_urgent,
+    output logic                                             port_rd_valid,
+    output rd_access_t                                       port_rd_access,
+    input  logic                                             port_rd_ready,
+    output logic                                             port_wr_valid,
+    output wr_access_t                                       port_wr_access,
+    input  logic                                             port_wr_ready,
+    input  logic       [     NUM_PC-1:0]                     rr_fill_valid,
+    input  logic       [     NUM_PC-1:0][   RBUF_SLOT_W-1:0] rr_fill_slot,
+    output logic                                             port_rr_read_valid,
+    output logic       [       PC_W-1:0]                     port_rr_read_pc,
+    output logic       [RBUF_SLOT_W-1:0]                     port_rr_read_slot,
+    input  logic       [ AXI_DATA_W-1:0]                     rr_port_read_data,
+    output pend_tag_t  [     NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_rd_pend_tag,
+    output pend_tag_t  [     NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_wr_pend_tag,
+    output logic                                             port_active
 );
 
   localparam int unsigned DIRS = 2;
@@ -69,6 +71,7 @@ module sbm_axi_port
   localparam int unsigned B_DEPTH = 4;
   localparam int unsigned WRAP_MASK_W = 12;
   localparam logic [2:0] SIZE_MAX = 3'(BLOCK_OFFSET_W);
+  localparam int unsigned SPAN_W = WRAP_MASK_W - BLOCK_OFFSET_W;  // block bits inside 4 KB
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -101,24 +104,51 @@ module sbm_axi_port
   } b_entry_t;
 
   // ADDRESS CHANNELS AND BURST SPLIT
-  ax_req_t    [DIRS-1:0]                 ax_in;
-  logic       [DIRS-1:0]                 ax_in_valid;
-  logic       [DIRS-1:0]                 ax_in_ready;
-  logic       [DIRS-1:0]                 ax_fifo_busy;
-  logic       [DIRS-1:0]                 split_valid;
-  logic       [DIRS-1:0]                 split_gate;
-  logic       [DIRS-1:0]                 split_advance;
-  logic       [DIRS-1:0][AXI_ADDR_W-1:0] split_addr;
-  logic       [DIRS-1:0][           2:0] split_size;
-  dram_addr_t [DIRS-1:0]                 map_dram_addr;
-  logic       [DIRS-1:0]                 map_decerr;
-  logic       [DIRS-1:0]                 beat_valid_q;  // beat after the address map
-  logic       [DIRS-1:0]                 beat_advance;
-  logic       [DIRS-1:0][  AXI_ID_W-1:0] beat_id_q;
-  logic       [DIRS-1:0][ AXI_QOS_W-1:0] beat_qos_q;
-  logic       [DIRS-1:0]                 beat_first_q;
-  logic       [DIRS-1:0]                 beat_last_q;
-  logic       [DIRS-1:0]                 beat_slverr_q;
+  ax_req_t    [  DIRS-1:0]                 ax_in;
+  logic       [  DIRS-1:0]                 ax_in_valid;
+  logic       [  DIRS-1:0]                 ax_in_ready;
+  logic       [  DIRS-1:0]                 ax_fifo_busy;
+  logic       [  DIRS-1:0]                 split_valid;
+  logic       [  DIRS-1:0]                 split_gate;
+  logic       [  DIRS-1:0]                 split_advance;
+  logic       [  DIRS-1:0][AXI_ADDR_W-1:0] split_addr;
+  logic       [  DIRS-1:0][           2:0] split_size;
+  dram_addr_t [  DIRS-1:0]                 map_dram_addr;
+  logic       [  DIRS-1:0]                 map_decerr;
+  logic       [  DIRS-1:0]                 beat_valid_q;  // beat after the address map
+  logic       [  DIRS-1:0]                 beat_advance;
+  logic       [  DIRS-1:0][  AXI_ID_W-1:0] beat_id_q;
+  logic       [  DIRS-1:0][ AXI_QOS_W-1:0] beat_qos_q;
+  logic       [  DIRS-1:0]                 beat_first_q;
+  logic       [  DIRS-1:0]                 beat_last_q;
+  logic       [  DIRS-1:0]                 beat_slverr_q;
+  pend_tag_t  [  DIRS-1:0]                 rest_tag_q;  // rest of the burst in the splitter
+  logic       [  DIRS-1:0][      PC_W-1:0] rest_pc_q;
+  logic       [SPAN_W-1:0]                 page_bits_q;  // low block bits that select bank or row
+  logic       [SPAN_W-1:0]                 pc_bits_q;  // low block bit that selects the PC
+
+  // PAGE BITS OF THE MAP
+  // The map registers are written only before initialization, so one cycle of delay is harmless.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_bits_q <= '0;
+      pc_bits_q   <= '0;
+    end else begin
+      for (int i = 0; i < SPAN_W; i++) begin
+        page_bits_q[i] <= 1'b0;
+        for (int b = 0; b < BG_W; b++) begin
+          if (cfg.map.sel.bg[b] == MAP_SEL_W'(i)) page_bits_q[i] <= 1'b1;
+        end
+        for (int b = 0; b < BA_W; b++) begin
+          if (cfg.map.sel.ba[b] == MAP_SEL_W'(i)) page_bits_q[i] <= 1'b1;
+        end
+        for (int b = 0; b < ROW_W; b++) begin
+          if (cfg.map.sel.row[b] == MAP_SEL_W'(i)) page_bits_q[i] <= 1'b1;
+        end
+        pc_bits_q[i] <= (cfg.map.sel.pc == MAP_SEL_W'(i));
+      end
+    end
+  end
 
   assign ax_in[DIR_RD] = '{
           id: axi_arid,
@@ -172,6 +202,18 @@ module sbm_axi_port
     logic    [ AXI_ADDR_W-1:0] wrap_mask;
     logic    [ AXI_ADDR_W-1:0] next_addr;
 
+    logic    [     SPAN_W-1:0] last_block_q;  // block bits of the burst's last beat
+    logic                      span_cross_q;  // an INCR burst that crosses 4 KB
+    logic    [     SPAN_W-1:0] split_block_q;  // block bits of the beat just split
+    logic    [WRAP_MASK_W-1:0] head_aligned;
+    logic    [  WRAP_MASK_W:0] head_last;  // last beat address, with the carry out of 4 KB
+    logic    [     SPAN_W-1:0] split_span;
+    logic    [     SPAN_W-1:0] rest_span;
+    logic    [     SPAN_W-1:0] rest_block;
+    logic                      rest_pc;
+    logic                      rest_pc_varies;  // the rest holds beats of both pseudo-channels
+    logic                      rest_same_page;
+
     // Request FIFO
     assign ax_in_ready[d]  = port_enable && (fifo_count_q != 2'(AX_DEPTH));
     assign fifo_push       = ax_in_valid[d] && ax_in_ready[d];
@@ -202,6 +244,8 @@ module sbm_axi_port
                          ((head.burst == AXI_BURST_WRAP) && !wrap_len_ok);
     assign head_size_mask = 8'((9'd1 << head.size) - 9'd1);
     assign head_wrap_mask = (WRAP_MASK_W'(head.len[3:0]) << head.size) | WRAP_MASK_W'(head_size_mask);
+    assign head_aligned = head.addr[WRAP_MASK_W-1:0] & ~WRAP_MASK_W'(head_size_mask);
+    assign head_last = (WRAP_MASK_W + 1)'(head_aligned) + ((WRAP_MASK_W + 1)'(head.len) << head.size);
 
     // Beat address
     assign size_mask = 8'((9'd1 << size_q) - 9'd1);
@@ -238,6 +282,8 @@ module sbm_axi_port
         qos_q        <= '0;
         first_q      <= 1'b0;
         slverr_q     <= 1'b0;
+        last_block_q <= '0;
+        span_cross_q <= 1'b0;
       end else begin
         if (load) begin
           active_q     <= 1'b1;
@@ -250,6 +296,8 @@ module sbm_axi_port
           qos_q        <= head.qos;
           first_q      <= 1'b1;
           slverr_q     <= head_slverr;
+          last_block_q <= head_last[WRAP_MASK_W-1:BLOCK_OFFSET_W];
+          span_cross_q <= head_last[WRAP_MASK_W];
         end else if (split_advance[d]) begin
           active_q     <= !last_beat;
           addr_q       <= next_addr;
@@ -285,6 +333,54 @@ module sbm_axi_port
           beat_first_q[d]  <= first_q;
           beat_last_q[d]   <= last_beat;
           beat_slverr_q[d] <= slverr_q;
+        end
+      end
+    end
+
+    // REST OF THE BURST
+    // The beats left in the splitter are one page per pseudo-channel when no bank or row bit changes
+    // between the beat just split and the last beat. The tag is registered one cycle after the split,
+    // which is still two cycles before that beat can enter its queue. A WRAP burst counts toward the
+    // pseudo-channel of its next beat only, so its tag never names a pseudo-channel that the rest
+    // does not reach.
+    function automatic logic [SPAN_W-1:0] span_of(input logic [SPAN_W-1:0] from_block);
+      logic [SPAN_W-1:0] diff;
+      logic [SPAN_W-1:0] span;
+      diff = from_block ^ last_block_q;
+      for (int i = 0; i < SPAN_W; i++) span[i] = |(diff >> i);
+      unique case (burst_q)
+        AXI_BURST_FIXED: span = '0;
+        AXI_BURST_WRAP:  span = wrap_mask_q[WRAP_MASK_W-1:BLOCK_OFFSET_W];
+        default:         ;
+      endcase
+      return span;
+    endfunction
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) split_block_q <= '0;
+      else if (split_advance[d]) split_block_q <= addr_q[WRAP_MASK_W-1:BLOCK_OFFSET_W];
+    end
+
+    assign rest_block = addr_q[WRAP_MASK_W-1:BLOCK_OFFSET_W];
+    assign split_span = span_of(split_block_q);
+    assign rest_span = span_of(rest_block);
+    assign rest_pc = (pc_bits_q != '0) ? |(rest_block & pc_bits_q) : map_dram_addr[d].pc;
+    assign rest_pc_varies = (burst_q == AXI_BURST_INCR) && ((rest_span & pc_bits_q) != '0);
+    assign rest_same_page = active_q && !first_q && !slverr_q && !map_decerr[d] &&
+                            !(span_cross_q && (burst_q == AXI_BURST_INCR)) &&
+                            ((split_span & page_bits_q) == '0) &&
+                            (rest_pc_varies || (rest_pc == map_dram_addr[d].pc));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rest_tag_q[d] <= '0;
+        rest_pc_q[d]  <= '0;
+      end else begin
+        rest_tag_q[d].valid <= rest_same_page;
+        if (rest_same_page) begin
+          rest_tag_q[d].bank <= map_dram_addr[d].bank;
+          rest_tag_q[d].row  <= map_dram_addr[d].row;
+          rest_pc_q[d]       <= map_dram_addr[d].pc;
         end
       end
     end
@@ -463,7 +559,9 @@ module sbm_axi_port
   end
 
   // READ SIDE
-  logic rd_active;
+  logic             rd_active;
+  logic       [1:0] rd_held_valid;
+  dram_addr_t [1:0] rd_held_addr;
 
   sbm_axi_port_read u_read (
       .clk               (clk),
@@ -493,8 +591,56 @@ module sbm_axi_port
       .axi_rdata         (axi_rdata),
       .axi_rresp         (axi_rresp),
       .axi_rlast         (axi_rlast),
+      .rd_held_valid     (rd_held_valid),
+      .rd_held_addr      (rd_held_addr),
       .rd_active         (rd_active)
   );
+
+  // PENDING-PAGE TAGS
+  // A beat is tagged from its split until the grant that moves it to an insert lane. The lane
+  // register is written into the queue at the end of the next cycle, so it carries no tag.
+  logic       [DIRS-1:0][PORT_PEND_TAGS-1:0] stage_valid;
+  dram_addr_t [DIRS-1:0][PORT_PEND_TAGS-1:0] stage_addr;
+
+  assign stage_valid[DIR_RD] = {
+    rd_held_valid[1],
+    rd_held_valid[0],
+    beat_valid_q[DIR_RD] && !beat_slverr_q[DIR_RD] && !map_decerr[DIR_RD],
+    rest_tag_q[DIR_RD].valid
+  };
+  assign stage_addr[DIR_RD] = {
+    rd_held_addr[1],
+    rd_held_addr[0],
+    map_dram_addr[DIR_RD],
+    {rest_pc_q[DIR_RD], rest_tag_q[DIR_RD].bank, rest_tag_q[DIR_RD].row, COL_W'(0)}
+  };
+  assign stage_valid[DIR_WR] = {
+    wr_skid_valid_q && !wr_skid_q.err,
+    wr_out_valid_q && !wr_out_q.err,
+    beat_valid_q[DIR_WR] && !beat_slverr_q[DIR_WR] && !map_decerr[DIR_WR],
+    rest_tag_q[DIR_WR].valid
+  };
+  assign stage_addr[DIR_WR] = {
+    wr_skid_q.addr,
+    wr_out_q.addr,
+    map_dram_addr[DIR_WR],
+    {rest_pc_q[DIR_WR], rest_tag_q[DIR_WR].bank, rest_tag_q[DIR_WR].row, COL_W'(0)}
+  };
+
+  for (genvar c = 0; c < NUM_PC; c++) begin : g_tag
+    for (genvar k = 0; k < PORT_PEND_TAGS; k++) begin : g_stage
+      assign port_rd_pend_tag[c][k] = '{
+              valid: stage_valid[DIR_RD][k] && (stage_addr[DIR_RD][k].pc == PC_W'(c)),
+              bank: stage_addr[DIR_RD][k].bank,
+              row: stage_addr[DIR_RD][k].row
+          };
+      assign port_wr_pend_tag[c][k] = '{
+              valid: stage_valid[DIR_WR][k] && (stage_addr[DIR_WR][k].pc == PC_W'(c)),
+              bank: stage_addr[DIR_WR][k].bank,
+              row: stage_addr[DIR_WR][k].row
+          };
+    end
+  end
 
   // ACTIVITY
   assign port_active = axi_awvalid || axi_wvalid || axi_arvalid ||

@@ -29,6 +29,8 @@ module sbm_axi_port_read
     output logic       [ AXI_DATA_W-1:0]                  axi_rdata,
     output logic       [            1:0]                  axi_rresp,
     output logic                                          axi_rlast,
+    output logic       [            1:0]                  rd_held_valid,
+    output dram_addr_t [            1:0]                  rd_held_addr,
     output logic                                          rd_active
 );
 
@@ -157,6 +159,10 @@ module sbm_axi_port_read
   assign port_rd_access.slot   = rd_out_q.slot;
   assign port_rd_access.qos    = rd_out_q.qos;
   assign port_rd_access.urgent = urgent_q;
+
+  // Accesses held for the arbiter, for the pending-page tags
+  assign rd_held_valid         = {rd_skid_valid_q, rd_out_valid_q};
+  assign rd_held_addr          = {rd_skid_q.addr, rd_out_q.addr};
 
   // READ RETURN ORDER
   // The cursor follows the burst being returned through the next pointers.

@@ -173,6 +173,8 @@ module sbm_top
   logic       [NUM_PORTS-1:0][     PC_W-1:0]                port_rr_read_pc;
   logic       [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]              port_rr_read_slot;
   logic       [NUM_PORTS-1:0][AXI_DATA_W-1:0]               rr_port_read_data;
+  pend_tag_t  [NUM_PORTS-1:0][   NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_rd_pend_tag;
+  pend_tag_t  [NUM_PORTS-1:0][   NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_wr_pend_tag;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     sbm_axi_port u_axi_port (
@@ -226,6 +228,8 @@ module sbm_top
         .port_rr_read_pc    (port_rr_read_pc[p]),
         .port_rr_read_slot  (port_rr_read_slot[p]),
         .rr_port_read_data  (rr_port_read_data[p]),
+        .port_rd_pend_tag   (port_rd_pend_tag[p]),
+        .port_wr_pend_tag   (port_wr_pend_tag[p]),
         .port_active        (port_active[p])
     );
   end
@@ -265,6 +269,16 @@ module sbm_top
     logic [INSERT_LANES-1:0]                             wr_lane_valid;
     logic [INSERT_LANES-1:0][PORT_W-1:0]                 wr_lane_port;
     logic [INSERT_LANES-1:0][WR_PAYLOAD_W-1:0]           wr_lane_payload;
+    pend_tag_t [PEND_TAGS-1:0]                           rd_pend_tag;
+    pend_tag_t [PEND_TAGS-1:0]                           wr_pend_tag;
+
+    // Pending-page tags of every port toward this pseudo-channel
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tag
+      for (genvar k = 0; k < PORT_PEND_TAGS; k++) begin : g_slot
+        assign rd_pend_tag[p*PORT_PEND_TAGS+k] = port_rd_pend_tag[p][c][k];
+        assign wr_pend_tag[p*PORT_PEND_TAGS+k] = port_wr_pend_tag[p][c][k];
+      end
+    end
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
       assign rd_req_valid[p]   = port_rd_valid[p] && (port_rd_access[p].addr.pc == PC_W'(c));
@@ -347,6 +361,8 @@ module sbm_top
         .cfg                (cfg),
         .rd_insert          (rd_insert[c]),
         .wr_insert          (wr_insert[c]),
+        .rd_pend_tag        (rd_pend_tag),
+        .wr_pend_tag        (wr_pend_tag),
         .pc_queue_credit    (pc_queue_credit[c]),
         .pc_row_cmd         (pc_row_cmd[c]),
         .pc_col_cmd         (pc_col_cmd[c]),

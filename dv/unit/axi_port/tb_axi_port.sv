@@ -6,63 +6,65 @@ module tb_axi_port;
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int DRAIN_LIMIT = 100000;
 
-  logic                                          clk;
-  logic                                          rst_n;
-  cfg_t                                          cfg;
-  logic                                          port_enable;
-  longint                                        cycle;
+  logic                                             clk;
+  logic                                             rst_n;
+  cfg_t                                             cfg;
+  logic                                             port_enable;
+  longint                                           cycle;
 
-  int                                            checks;
-  int                                            errors;
+  int                                               checks;
+  int                                               errors;
 
   // DUT SIGNALS
-  logic                                          axi_awvalid;
-  logic                                          axi_awready;
-  logic       [   AXI_ID_W-1:0]                  axi_awid;
-  logic       [ AXI_ADDR_W-1:0]                  axi_awaddr;
-  logic       [  AXI_LEN_W-1:0]                  axi_awlen;
-  logic       [            2:0]                  axi_awsize;
-  logic       [            1:0]                  axi_awburst;
-  logic                                          axi_awlock;
-  logic       [  AXI_QOS_W-1:0]                  axi_awqos;
-  logic                                          axi_wvalid;
-  logic                                          axi_wready;
-  logic       [ AXI_DATA_W-1:0]                  axi_wdata;
-  logic       [ AXI_STRB_W-1:0]                  axi_wstrb;
-  logic                                          axi_wlast;
-  logic                                          axi_bvalid;
-  logic                                          axi_bready;
-  logic       [   AXI_ID_W-1:0]                  axi_bid;
-  logic       [            1:0]                  axi_bresp;
-  logic                                          axi_arvalid;
-  logic                                          axi_arready;
-  logic       [   AXI_ID_W-1:0]                  axi_arid;
-  logic       [ AXI_ADDR_W-1:0]                  axi_araddr;
-  logic       [  AXI_LEN_W-1:0]                  axi_arlen;
-  logic       [            2:0]                  axi_arsize;
-  logic       [            1:0]                  axi_arburst;
-  logic                                          axi_arlock;
-  logic       [  AXI_QOS_W-1:0]                  axi_arqos;
-  logic                                          axi_rvalid;
-  logic                                          axi_rready;
-  logic       [   AXI_ID_W-1:0]                  axi_rid;
-  logic       [ AXI_DATA_W-1:0]                  axi_rdata;
-  logic       [            1:0]                  axi_rresp;
-  logic                                          axi_rlast;
-  logic                                          port_urgent;
-  logic                                          port_rd_valid;
-  rd_access_t                                    port_rd_access;
-  logic                                          port_rd_ready;
-  logic                                          port_wr_valid;
-  wr_access_t                                    port_wr_access;
-  logic                                          port_wr_ready;
-  logic       [     NUM_PC-1:0]                  rr_fill_valid;
-  logic       [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot;
-  logic                                          port_rr_read_valid;
-  logic       [       PC_W-1:0]                  port_rr_read_pc;
-  logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot;
-  logic       [ AXI_DATA_W-1:0]                  rr_port_read_data;
-  logic                                          port_active;
+  logic                                             axi_awvalid;
+  logic                                             axi_awready;
+  logic       [   AXI_ID_W-1:0]                     axi_awid;
+  logic       [ AXI_ADDR_W-1:0]                     axi_awaddr;
+  logic       [  AXI_LEN_W-1:0]                     axi_awlen;
+  logic       [            2:0]                     axi_awsize;
+  logic       [            1:0]                     axi_awburst;
+  logic                                             axi_awlock;
+  logic       [  AXI_QOS_W-1:0]                     axi_awqos;
+  logic                                             axi_wvalid;
+  logic                                             axi_wready;
+  logic       [ AXI_DATA_W-1:0]                     axi_wdata;
+  logic       [ AXI_STRB_W-1:0]                     axi_wstrb;
+  logic                                             axi_wlast;
+  logic                                             axi_bvalid;
+  logic                                             axi_bready;
+  logic       [   AXI_ID_W-1:0]                     axi_bid;
+  logic       [            1:0]                     axi_bresp;
+  logic                                             axi_arvalid;
+  logic                                             axi_arready;
+  logic       [   AXI_ID_W-1:0]                     axi_arid;
+  logic       [ AXI_ADDR_W-1:0]                     axi_araddr;
+  logic       [  AXI_LEN_W-1:0]                     axi_arlen;
+  logic       [            2:0]                     axi_arsize;
+  logic       [            1:0]                     axi_arburst;
+  logic                                             axi_arlock;
+  logic       [  AXI_QOS_W-1:0]                     axi_arqos;
+  logic                                             axi_rvalid;
+  logic                                             axi_rready;
+  logic       [   AXI_ID_W-1:0]                     axi_rid;
+  logic       [ AXI_DATA_W-1:0]                     axi_rdata;
+  logic       [            1:0]                     axi_rresp;
+  logic                                             axi_rlast;
+  logic                                             port_urgent;
+  logic                                             port_rd_valid;
+  rd_access_t                                       port_rd_access;
+  logic                                             port_rd_ready;
+  logic                                             port_wr_valid;
+  wr_access_t                                       port_wr_access;
+  logic                                             port_wr_ready;
+  logic       [     NUM_PC-1:0]                     rr_fill_valid;
+  logic       [     NUM_PC-1:0][   RBUF_SLOT_W-1:0] rr_fill_slot;
+  logic                                             port_rr_read_valid;
+  logic       [       PC_W-1:0]                     port_rr_read_pc;
+  logic       [RBUF_SLOT_W-1:0]                     port_rr_read_slot;
+  logic       [ AXI_DATA_W-1:0]                     rr_port_read_data;
+  pend_tag_t  [     NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_rd_pend_tag;
+  pend_tag_t  [     NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_wr_pend_tag;
+  logic                                             port_active;
 
   sbm_axi_port u_dut (
       .clk               (clk),
@@ -115,6 +117,8 @@ module tb_axi_port;
       .port_rr_read_pc   (port_rr_read_pc),
       .port_rr_read_slot (port_rr_read_slot),
       .rr_port_read_data (rr_port_read_data),
+      .port_rd_pend_tag  (port_rd_pend_tag),
+      .port_wr_pend_tag  (port_wr_pend_tag),
       .port_active       (port_active)
   );
 
@@ -347,6 +351,77 @@ module tb_axi_port;
     check(!port_active, $sformatf("%s: port still active when idle", name));
   endtask
 
+  // PENDING-PAGE TAGS
+  // Slot 0 of each pseudo-channel names the rest of the burst in the splitter, the others a beat
+  // past the splitter. Those beats are exactly the oldest accesses not yet granted, and a beat stays
+  // tagged until its grant.
+  localparam int TAG_WINDOW = 8;
+  localparam int REST_WINDOW = 64;
+
+  typedef dram_addr_t tag_window_t[TAG_WINDOW];
+
+  int rd_staged_last;
+  int wr_staged_last;
+  longint rd_rest_tags;
+  longint wr_rest_tags;
+  longint rd_staged_tags;
+  longint wr_staged_tags;
+
+  function automatic bit same_page(input pend_tag_t tag, input int c, input dram_addr_t addr);
+    return (addr.pc == PC_W'(c)) && (addr.bank == tag.bank) && (addr.row == tag.row);
+  endfunction
+
+  function automatic void check_tags(
+      input string dir, input pend_tag_t [NUM_PC-1:0][PORT_PEND_TAGS-1:0] tags,
+      input tag_window_t oldest, input int known, input dram_addr_t rest_window[$],
+      input int staged_last, output int staged, output int rest);
+    bit used[TAG_WINDOW];
+    staged = 0;
+    rest   = 0;
+    for (int c = 0; c < NUM_PC; c++) begin
+      for (int k = 1; k < PORT_PEND_TAGS; k++) if (tags[c][k].valid) staged++;
+    end
+    check(staged <= known && staged <= TAG_WINDOW, $sformatf(
+          "%s: %0d beats tagged, %0d not yet granted", dir, staged, known));
+    check(staged >= staged_last, $sformatf(
+          "%s: %0d beats tagged after %0d, a beat lost its tag before its grant",
+          dir,
+          staged,
+          staged_last
+          ));
+    for (int i = 0; i < TAG_WINDOW; i++) used[i] = 0;
+    for (int c = 0; c < NUM_PC; c++) begin
+      for (int k = 1; k < PORT_PEND_TAGS; k++) begin
+        if (tags[c][k].valid) begin
+          bit found;
+          found = 0;
+          for (int i = 0; i < staged && i < TAG_WINDOW && !found; i++) begin
+            if (!used[i] && same_page(tags[c][k], c, oldest[i])) begin
+              used[i] = 1;
+              found   = 1;
+            end
+          end
+          check(found, $sformatf(
+                "%s: PC%0d tag %0d (bank %0d row %h) is not one of the %0d oldest beats",
+                dir,
+                c,
+                k,
+                tags[c][k].bank,
+                tags[c][k].row,
+                staged
+                ));
+        end
+      end
+      if (tags[c][0].valid) begin
+        bit found;
+        rest++;
+        found = 0;
+        foreach (rest_window[i]) if (same_page(tags[c][0], c, rest_window[i])) found = 1;
+        check(found, $sformatf("%s: PC%0d rest tag names no page of a beat to come", dir, c));
+      end
+    end
+  endfunction
+
   // AXI MASTER
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -430,6 +505,23 @@ module tb_axi_port;
         end
       end
     end else begin
+      // Read tags, before this cycle's grant leaves the expectations
+      begin
+        tag_window_t oldest;
+        dram_addr_t rest_window[$];
+        int staged;
+        int rest;
+        rest_window.delete();
+        foreach (oldest[i]) oldest[i] = (i < rd_expect.size()) ? rd_expect[i].addr : '0;
+        for (int i = 0; i < rd_expect.size() && i < REST_WINDOW; i++)
+        rest_window.push_back(rd_expect[i].addr);
+        check_tags("read", port_rd_pend_tag, oldest, rd_expect.size(), rest_window, rd_staged_last,
+                   staged, rest);
+        rd_staged_last = staged - int'(port_rd_valid && port_rd_ready);
+        rd_staged_tags += longint'(staged);
+        rd_rest_tags += longint'(rest);
+      end
+
       // Read grants
       if (port_rd_valid && port_rd_ready) begin
         rd_grants++;
@@ -493,7 +585,27 @@ module tb_axi_port;
   int overtakes;  // bursts that started on R ahead of an older burst of another ID
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      rd_staged_last = 0;
+      wr_staged_last = 0;
+    end else begin
+      // Write tags, before this cycle's grant leaves the expectations
+      begin
+        tag_window_t oldest;
+        dram_addr_t rest_window[$];
+        int staged;
+        int rest;
+        rest_window.delete();
+        foreach (oldest[i]) oldest[i] = (i < wr_expect.size()) ? wr_expect[i].addr : '0;
+        for (int i = 0; i < wr_expect.size() && i < REST_WINDOW; i++)
+        rest_window.push_back(wr_expect[i].addr);
+        check_tags("write", port_wr_pend_tag, oldest, wr_expect.size(), rest_window, wr_staged_last,
+                   staged, rest);
+        wr_staged_last = staged - int'(port_wr_valid && port_wr_ready);
+        wr_staged_tags += longint'(staged);
+        wr_rest_tags += longint'(rest);
+      end
+
       // Reservations follow AR beat order
       if (u_dut.u_read.rsv) begin
         if (rsv_order.size() == 0) begin
@@ -856,6 +968,12 @@ module tb_axi_port;
     wr_bursts = 0;
     rd_oldest = 0;
     overtakes = 0;
+    rd_staged_last = 0;
+    wr_staged_last = 0;
+    rd_rest_tags = 0;
+    wr_rest_tags = 0;
+    rd_staged_tags = 0;
+    wr_staged_tags = 0;
     rd_first_grant = -1;
     wr_first_grant = -1;
     r_first = -1;
@@ -895,6 +1013,9 @@ module tb_axi_port;
     reset_phase();
 
     check(overtakes > 100, $sformatf("only %0d bursts overtook an older burst", overtakes));
+    $display("tags: read %0d staged, %0d rest; write %0d staged, %0d rest", rd_staged_tags,
+             rd_rest_tags, wr_staged_tags, wr_rest_tags);
+    check(rd_rest_tags > 1000 && wr_rest_tags > 1000, "too few rest-of-burst tags");
     $display("axi_port: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "axi_port failed");
     $finish;
