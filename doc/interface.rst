@@ -452,8 +452,11 @@ DFI is therefore the inverse of WSTRB. An INCR burst must not cross a 4 KB bound
 check). Should one do so, the beat address keeps counting and wraps at 1 GiB. FIXED bursts of any
 length are accepted.
 
-Each port accepts AW and AR bursts into its own buffers and splits them one beat per cycle per
-direction. WREADY is low until the AW of the burst that the next W beat belongs to has been accepted.
+Each port accepts AW and AR bursts into its own buffers. A read burst is split into up to two beats
+per cycle, one for each pseudo-channel, so a 256-byte burst under the default map leaves the
+splitter in four cycles. Two consecutive read beats that map to one pseudo-channel leave in
+consecutive cycles. A write burst is split into one beat per cycle, the rate at which W delivers
+them. WREADY is low until the AW of the burst that the next W beat belongs to has been accepted.
 W beats follow AW order and are counted against AWLEN. WLAST is not checked.
 
 Responses
@@ -714,10 +717,12 @@ bank that becomes bypass-limited is counted (CNT_BYPASS, CNT_DISABLE).
 A bank whose refresh is urgent is treated the same way as a bypass-limited bank, so a run of hits
 cannot hold a page open past the refresh limit. Refresh of a bank clears the hits of that bank.
 
-A read or write beat enters its queue at least 2 and at most 8 cycles after its AR handshake (for a
-read) or W handshake (for a write) when no older beat of its port waits, its queue has a free entry
-and its arbiter is not held. A top-level test uses this to tell older from younger requests at the
-ports.
+A read beat enters its queue at least 3 and at most 8 cycles after its AR handshake, and a write
+beat at least 4 and at most 8 cycles after its W handshake, when no older beat of its port waits,
+its queue has a free entry and its arbiter is not held. The lower figures are the unloaded front
+ends of section Read path budget (the CAM write is at the end of cycle 3 for a read whose handshake
+is in cycle 0), and the upper figures leave room for arbitration against other ports. A top-level
+test uses this to tell older from younger requests at the ports.
 
 Scheduling
 ----------
@@ -1180,14 +1185,16 @@ The stages of an unloaded page-hit read are:
 ===============================  ======  ==========================================================
 Stage                            Cycles  Reason
 ===============================  ======  ==========================================================
-AR request FIFO                  1       ARREADY comes from the FIFO level, not from the splitter
-Burst split                      1       One beat per cycle, so beat k of a burst leaves k cycles
-                                         after beat 0
-Address map                      1       Bit select and bank hash are registered before any bank
-                                         decode
-Return-slot reservation          1       A beat holds its return-buffer slot before it is admitted,
-                                         so the R order cannot deadlock
-Port arbitration                 1       Grant from registered credits into the insert lane
+Burst load                       1       The burst is written into the splitter at its AR handshake,
+                                         or into the AR FIFO while the splitter is busy. ARREADY
+                                         comes from the FIFO level, not from the splitter
+Split and address map            1       Two beats per cycle, one per pseudo-channel, so beat k of a
+                                         256-byte burst leaves k/2 cycles (rounded down) after beat
+                                         0. Both beats are decoded and registered in the port's beat
+                                         buffer of their pseudo-channel
+Return-slot reservation and      1       A beat takes its return-buffer slot, in AR order, in the
+port arbitration                         cycle in which it asks for its grant, so the R order cannot
+                                         deadlock. Grant from registered credits into the insert lane
 Queue insert                     1       CAM write with the hit bit from the open-row table, queue
                                          view registered
 Search and issue registers       2       Column search on registered state, picks registered in
@@ -1198,11 +1205,11 @@ Read latency (RL)                6       24 CK in the DRAM
 Read return and R                6       DFI capture register, beat packing and fill notice,
                                          return-buffer write and per-ID order pick, buffer read,
                                          R FIFO and R register
-Total, AR to R                   22      AR to RD 10, RD to R 12
+Total, AR to R                   20      AR to RD 8, RD to R 12
 ===============================  ======  ==========================================================
 
-A burst's beats leave the splitter and R one per cycle, so the mean beat of an unloaded 256-byte
-burst takes 3.5 cycles more. That leaves about 37.6 - 25.5 = 12 cycles (8 at 28.7 beats
+A burst's beats leave R one per cycle, so the mean beat of an unloaded 256-byte burst takes 3.5
+cycles more. That leaves about 37.6 - 23.5 = 14 cycles (10 at 28.7 beats
 outstanding) for every wait in the splitter, the queues, the DRAM and on R, while the data bus and
 each port's R channel are 85% busy.
 
