@@ -9,10 +9,8 @@ module sbm_pc
     input  cfg_t                                              cfg,
     input  rd_insert_t     [INSERT_LANES-1:0]                 rd_insert,
     input  wr_insert_t     [INSERT_LANES-1:0]                 wr_insert,
-    /* verilator lint_off UNUSEDSIGNAL */  // for the page-match lookahead
     input  pend_tag_t      [   PEND_TAGS-1:0]                 rd_pend_tag,
     input  pend_tag_t      [   PEND_TAGS-1:0]                 wr_pend_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
     output queue_credit_t                                     pc_queue_credit,
     output row_cmd_t                                          pc_row_cmd,
     output col_cmd_t       [   COL_SLOTS-1:0]                 pc_col_cmd,
@@ -130,8 +128,8 @@ module sbm_pc
       .sched_dir_write     (sched_dir_write),
       .sched_col_issue     (sched_col_issue),
       .sched_row_issue     (sched_row_issue),
-      .rd_pend_tag         ('0),
-      .wr_pend_tag         ('0),
+      .rd_pend_tag         (rd_pend_tag),
+      .wr_pend_tag         (wr_pend_tag),
       .timing_bank_ready   (timing_bank_ready),
       .policy_hit_update   (policy_hit_update),
       .policy_rq_bypass_inc(policy_rq_bypass_inc),
