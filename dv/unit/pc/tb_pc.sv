@@ -49,6 +49,8 @@ module tb_pc;
       .cfg             (cfg_q),
       .rd_insert       (rd_insert),
       .wr_insert       (wr_insert),
+      .rd_pend_tag     ('0),
+      .wr_pend_tag     ('0),
       .pc_queue_credit (pc_queue_credit),
       .pc_row_cmd      (pc_row_cmd),
       .pc_col_cmd      (pc_col_cmd),
