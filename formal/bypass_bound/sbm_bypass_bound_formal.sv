@@ -28,6 +28,9 @@ module sbm_bypass_bound_formal
     input bank_mask_t refresh_urgent,
     input logic sched_dir_write,
     input row_cmd_t sched_row_issue,  // row command of the issue stage, free
+    input pend_tag_t [PEND_TAGS-1:0] rd_pend_tag,
+    input pend_tag_t [PEND_TAGS-1:0] wr_pend_tag,
+    input bank_ready_t [NUM_BANKS-1:0] timing_bank_ready,
     input logic [COL_SLOTS-1:0] search_valid,
     input logic [COL_SLOTS-1:0][QIDX_W-1:0] search_idx,  // position in the search queue's view
     input logic [COL_SLOTS-1:0] search_ap
@@ -152,6 +155,9 @@ module sbm_bypass_bound_formal
       .refresh_urgent      (refresh_urgent),
       .sched_dir_write     (sched_dir_write),
       .sched_row_issue     (sched_row_issue),
+      .rd_pend_tag         (rd_pend_tag),
+      .wr_pend_tag         (wr_pend_tag),
+      .timing_bank_ready   (timing_bank_ready),
       .policy_hit_update   (policy_hit_update),
       .policy_rq_bypass_inc(policy_rq_bypass_inc),
       .policy_wq_bypass_inc(policy_wq_bypass_inc),
@@ -160,6 +166,7 @@ module sbm_bypass_bound_formal
       .policy_ap_bank      (),
       .policy_ap_switch    (),
       .policy_pre_want     (),
+      .policy_hold_close   (),
       .policy_bank_hit     (),
       .policy_bypass_event (),
       .policy_disable_event()
@@ -232,17 +239,19 @@ module sbm_bypass_bound_formal
   /* verilator lint_off PROCASSINIT */
   logic started_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic [BYPASS_W-1:0] limit_q;
+  logic [BYPASS_W-1:0] limit_q;  // limit in force when the issue registers were chosen
+  logic                dropped_q;  // the limit was lowered since reset
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
     limit_q   <= cfg.bypass_limit;
+    if (!rst_n) dropped_q <= 1'b0;
+    else if (started_q && cfg.bypass_limit < limit_q) dropped_q <= 1'b1;
   end
 
   always_comb begin
     if (!started_q) assume (!rst_n);
     assume (cfg.bypass_limit != '0);
-    if (started_q) assume (cfg.bypass_limit >= limit_q);
 
     assume (32'(rd_push_valid[0]) + 32'(rd_push_valid[1]) + 32'(rq_count) <= DEPTH);
     assume (32'(wr_push_valid[0]) + 32'(wr_push_valid[1]) + 32'(wq_count) <= DEPTH);
@@ -358,8 +367,26 @@ module sbm_bypass_bound_formal
     end
   end
 
+  // At a limit of one, a hit younger than a waiting entry chosen in the cycle after a column to
+  // its bank that is older than the waiting entry, which the near-limit rule leaves free.
+  logic older_column_issued;
+
+  always_comb begin
+    older_column_issued = 1'b0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (dram_column[s] && !sched_col_issue[s].write && rq_named[s][0] &&
+          sched_col_issue[s].bank == rq_view[1].bank) begin
+        older_column_issued = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n && started_q) begin
+      cover (cfg.bypass_limit == 4'd1 && older_column_issued && rq_view[1].ready &&
+             !rq_view[1].hit && !rq_view[1].fwd && rq_view[1].bypass == 4'd0 &&
+             search_valid[0] && search_idx[0] == QIDX_W'(2) && rq_view[2].hit &&
+             rq_view[2].bank == rq_view[1].bank && !sched_dir_write);
       cover (cfg.bypass_limit == 4'd3 && rq_view[0].ready && !rq_view[0].hit &&
              rq_view[0].bypass == 4'd3 && rq_view[1].ready && rq_view[1].hit &&
              rq_view[1].bank == rq_view[0].bank && policy_blocked[1] && !sched_dir_write);
@@ -440,19 +467,25 @@ module sbm_bypass_bound_formal
     return bits != '0 && (bits & (bits - DEPTH'(1))) == '0;
   endfunction
 
+  // A lowered limit leaves counts above it, so the counts are held to the limit only while it
+  // never dropped. Every bypass is held to the limit of its column's choice at all times.
   always_comb begin
     if (rst_n && started_q) begin
       for (int i = 0; i < DEPTH; i++) begin
         if (rq_view[i].valid) begin
-          assert (rq_view[i].bypass <= cfg.bypass_limit);
-          assert (rq_tally_q.count[i] <= SHADOW_W'(cfg.bypass_limit));
+          if (!dropped_q) begin
+            assert (rq_view[i].bypass <= cfg.bypass_limit);
+            assert (rq_tally_q.count[i] <= SHADOW_W'(cfg.bypass_limit));
+          end
           assert (rq_tally_q.count[i] == SHADOW_W'(rq_view[i].bypass));
         end else begin
           assert (!policy_rq_bypass_inc[i]);
         end
         if (wq_view[i].valid) begin
-          assert (wq_view[i].bypass <= cfg.bypass_limit);
-          assert (wq_tally_q.count[i] <= SHADOW_W'(cfg.bypass_limit));
+          if (!dropped_q) begin
+            assert (wq_view[i].bypass <= cfg.bypass_limit);
+            assert (wq_tally_q.count[i] <= SHADOW_W'(cfg.bypass_limit));
+          end
           assert (wq_tally_q.count[i] == SHADOW_W'(wq_view[i].bypass));
         end else begin
           assert (!policy_wq_bypass_inc[i]);
@@ -480,10 +513,11 @@ module sbm_bypass_bound_formal
         end
       end
 
-      // An issued column never passes a waiting entry whose count has reached the limit
+      // An issued column never passes a waiting entry whose count has reached the limit in force
+      // when the column was chosen
       for (int i = 0; i < DEPTH; i++) begin
-        if (rq_passed[i]) assert (rq_view[i].bypass < cfg.bypass_limit);
-        if (wq_passed[i]) assert (wq_view[i].bypass < cfg.bypass_limit);
+        if (rq_passed[i]) assert (rq_view[i].bypass < limit_q);
+        if (wq_passed[i]) assert (wq_view[i].bypass < limit_q);
       end
     end
   end
