@@ -127,16 +127,47 @@ The search reads these outputs of the policy:
 - a blocked mask of the search direction's queue, by view position: an older request of the bank
   waits for another row and has reached the limit, or waits at all while refresh of the bank is
   urgent,
-- a near-blocked mask: an older waiting request of the bank is one below the limit. Its increment
-  may be in flight, so the search blocks such an entry when the issue registers hold a column hit
-  to that bank. That block lasts one cycle and keeps the bound exact,
+- a near-blocked mask: an older waiting request of the bank is one below the limit, and the
+  column of the issue registers to that bank passes such a request, so its increment is in
+  flight. The search blocks these entries for that cycle,
 - the auto-precharge bit per bank, from registered "two or more" and "three or more" queued-hit
-  flags and registered at-limit and near-limit flags, selected by the issue registers,
-- the extra auto-precharge bit of a batch's last columns, and the banks that want a precharge.
+  flags, the registered pending-match flags, the registered at-limit flags and the near-limit
+  block, selected by the issue registers,
+- the extra auto-precharge bit of a batch's last columns, and the banks that want a precharge,
+- the banks whose hold ran out, which the row search closes by PRE ahead of any ACT.
 
 The page-match flags count every queued hit, including a read that waits on a write, and leave out
-the entries already issued or held in the issue registers. The at-limit and near-limit flags count
-the increments applied in their own cycle. The bypass and disable events leave the unit from flops.
+the entries already issued or held in the issue registers. The at-limit flags count the increments
+applied in their own cycle. The bypass and disable events leave the unit from flops.
+
+The near-limit block needs to know whether the column in the issue registers is younger than a
+request that its increment takes to the limit. Finding that from the issue registers would put a
+pointer compare, a 64-entry prefix and a reduction in front of the search. Instead, while the view
+that the column was chosen from is current, the policy marks every entry that is younger than a
+request of its bank without a hit at the limit less one (or less two while a column to the bank is
+still to add its increment). The mark is registered by view position and moved down past the
+popping entries as the CAM compacts, and the issue stage reads the mark of its own entry with the
+pointer compare it already makes for the bypass increments. Requests that wait on a write are
+marked too, because a release from the wait makes them waiting requests by the time the column
+issues. In the first cycle after a change of the limit the marks are stale, so every bank with a
+column in the issue registers is treated as near-limit blocked. The rule that it replaces blocked
+every hit behind a request one short for a cycle after any column to the bank, which at a limit of
+one left no consecutive hits and closed the page at every second column.
+
+Pending-page tags arrive from the ports, 16 per direction. Each is compared with the open row of
+its bank from the bank timing unit, and the per-bank result is registered. The tags and the
+open-row table are both registers, so the flags trail them by one cycle, and a beat on the insert
+lane of cycle t is in neither the tags nor the queue view that the flags of t+1 are formed from.
+That gap of one cycle is what keeps a run's last beat from holding its own page.
+
+The hold needs no tag bookkeeping. Every column without auto-precharge in adaptive mode starts a
+hold counter of its bank in its issue cycle, and any queued hit of the bank in the current view
+ends it. A hold that outlives its queued hits was therefore kept by a pending match alone. The hold
+runs out at POLICY.HOLD, at once for a limited or refresh-urgent bank, or when the mode leaves
+adaptive. The PRE request to the row search is masked while the view holds a hit of the bank or
+the issue registers hold a column to it, because the search of that cycle may be choosing that
+hit. While a bank is held the waiting-request precharge is suppressed, including in the issue
+cycle of its column, before the counter is set.
 
 Scheduler
 ---------

@@ -233,6 +233,36 @@ cycle after its ACT). ``batch_read_turn`` (C2) passes since the test counts only
 specification guarantees to be queued. The synthesis runs named for R9 and R10 show that the pick
 and the RAW lookup are no longer the worst paths, but the full design does not meet 360 MHz yet.
 
+Review of the streaming revision
+--------------------------------
+
+The second measurement of target 1 (67.59%) found most activates reopening the row just closed,
+because a page closed with its last queued hit while the next beats of its stream were still in the
+ports. The plan was revised with a page-match lookahead over the beats in flight to the queues and
+a hold limit on pages kept open for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R21
+     - A beat counted twice keeps its own page open. A run's last beat enters its queue in cycle t
+       and is chosen in t+1, while its pending tag is still in the flags that the search of t+1
+       reads. The column withholds its own auto-precharge, and the bank costs a hold and a PRE.
+     - Target missed, row bus wasted
+     - A beat counts as pending until the cycle it enters its queue and as a queued request from
+       then on. The pending flags are registered from the tags of the cycle before, and a beat on
+       the insert lane has no tag, so the search of t+1 counts the beat neither way and it closes
+       its page by auto-precharge. A hold ends at any queued hit, so only a pending match alone
+       holds a page (specification, Hits and page match and Hold limit).
+     - ``sbm_page_policy_chk`` (auto-precharge and hold closes against a reference on every
+       cycle), ``perf_stream`` (CNT_HOLD_PRE)
+
 Test plan
 ---------
 
