@@ -241,13 +241,16 @@ module sbm_bypass_bound_formal
   /* verilator lint_on PROCASSINIT */
   logic [BYPASS_W-1:0] limit_q;  // limit in force when the issue registers were chosen
   logic                dropped_q;  // the limit was lowered since reset
+  logic                dropped;
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
     limit_q   <= cfg.bypass_limit;
     if (!rst_n) dropped_q <= 1'b0;
-    else if (started_q && cfg.bypass_limit < limit_q) dropped_q <= 1'b1;
+    else if (dropped) dropped_q <= 1'b1;
   end
+
+  assign dropped = dropped_q || (started_q && cfg.bypass_limit < limit_q);
 
   always_comb begin
     if (!started_q) assume (!rst_n);
@@ -473,7 +476,7 @@ module sbm_bypass_bound_formal
     if (rst_n && started_q) begin
       for (int i = 0; i < DEPTH; i++) begin
         if (rq_view[i].valid) begin
-          if (!dropped_q) begin
+          if (!dropped) begin
             assert (rq_view[i].bypass <= cfg.bypass_limit);
             assert (rq_tally_q.count[i] <= SHADOW_W'(cfg.bypass_limit));
           end
@@ -482,7 +485,7 @@ module sbm_bypass_bound_formal
           assert (!policy_rq_bypass_inc[i]);
         end
         if (wq_view[i].valid) begin
-          if (!dropped_q) begin
+          if (!dropped) begin
             assert (wq_view[i].bypass <= cfg.bypass_limit);
             assert (wq_tally_q.count[i] <= SHADOW_W'(cfg.bypass_limit));
           end
