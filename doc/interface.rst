@@ -660,10 +660,10 @@ broadcasts to both queues of the pseudo-channel:
 Bank b has a page match when more than one queued request, counting both queues, holds a hit on b.
 
 Bank b has a pending match when a pending beat of the pseudo-channel, read or write, is to the row
-that b has open. A beat is pending from its handshake (AR for a read, W for a write) until it enters
-its queue, while it passes the port stages listed in section Bursts and beats. A pending match makes
-no request issuable and counts no bypass. The beat learns its hit bit when it enters its queue, like
-every request.
+that b has open. A beat is pending while its port holds it between the handshake (AR for a read, W
+for a write) and its queue, in the port stages that section Bursts and beats names as pending. A
+pending match makes no request issuable and counts no bypass. The beat learns its hit bit when it
+enters its queue, like every request.
 
 A beat counts once. The flags that choose the auto-precharge bit of a column in cycle t are formed in
 cycle t-1. A beat that enters its queue in cycle t therefore counts as pending for the columns chosen
