@@ -46,9 +46,9 @@ module sbm_axi_port
     output logic       [            1:0]                     axi_rresp,
     output logic                                             axi_rlast,
     input  logic                                             port_urgent,
-    output logic                                             port_rd_valid,
-    output rd_access_t                                       port_rd_access,
-    input  logic                                             port_rd_ready,
+    output logic       [     NUM_PC-1:0]                     port_rd_valid,
+    output rd_access_t [     NUM_PC-1:0]                     port_rd_access,
+    input  logic       [     NUM_PC-1:0]                     port_rd_ready,
     output logic                                             port_wr_valid,
     output wr_access_t                                       port_wr_access,
     input  logic                                             port_wr_ready,
@@ -63,9 +63,8 @@ module sbm_axi_port
     output logic                                             port_active
 );
 
-  localparam int unsigned DIRS = 2;
-  localparam int unsigned DIR_RD = 0;
-  localparam int unsigned DIR_WR = 1;
+  localparam int unsigned DIRS = 1;  // reads have a splitter of their own
+  localparam int unsigned DIR_WR = 0;
   localparam int unsigned AX_DEPTH = 2;
   localparam int unsigned W_DEPTH = 2;
   localparam int unsigned B_DEPTH = 4;
@@ -103,7 +102,7 @@ module sbm_axi_port
     logic [1:0]          resp;
   } b_entry_t;
 
-  // ADDRESS CHANNELS AND BURST SPLIT
+  // WRITE ADDRESS AND BURST SPLIT
   ax_req_t    [  DIRS-1:0]                 ax_in;
   logic       [  DIRS-1:0]                 ax_in_valid;
   logic       [  DIRS-1:0]                 ax_in_ready;
@@ -150,14 +149,6 @@ module sbm_axi_port
     end
   end
 
-  assign ax_in[DIR_RD] = '{
-          id: axi_arid,
-          addr: axi_araddr,
-          len: axi_arlen,
-          size: axi_arsize,
-          burst: axi_arburst,
-          qos: axi_arqos
-      };
   assign ax_in[DIR_WR] = '{
           id: axi_awid,
           addr: axi_awaddr,
@@ -166,8 +157,7 @@ module sbm_axi_port
           burst: axi_awburst,
           qos: axi_awqos
       };
-  assign ax_in_valid = {axi_awvalid, axi_arvalid};
-  assign axi_arready = ax_in_ready[DIR_RD];
+  assign ax_in_valid = axi_awvalid;
   assign axi_awready = ax_in_ready[DIR_WR];
 
   for (genvar d = 0; d < DIRS; d++) begin : g_dir
@@ -411,7 +401,6 @@ module sbm_axi_port
   assign w_head_valid       = (w_count_q != '0);
   assign w_pop              = split_advance[DIR_WR];
 
-  assign split_gate[DIR_RD] = 1'b1;
   assign split_gate[DIR_WR] = w_head_valid;
 
   always_ff @(posedge clk) begin
@@ -559,26 +548,61 @@ module sbm_axi_port
   end
 
   // READ SIDE
-  logic             rd_active;
-  logic       [1:0] rd_held_valid;
-  dram_addr_t [1:0] rd_held_addr;
+  logic                               rd_active;
+  logic                               rd_split_active;
+  logic [NUM_PC-1:0]                  rsv_slot_free;
+  logic [NUM_PC-1:0][RBUF_SLOT_W-1:0] rsv_slot_next;
+  logic [       1:0]                  rsv_valid;
+  logic [       1:0][       PC_W-1:0] rsv_pc;
+  logic [       1:0][   AXI_ID_W-1:0] rsv_id;
+  logic [       1:0]                  rsv_first;
+  logic [       1:0]                  rsv_last;
+  logic [       1:0][            1:0] rsv_resp;
+
+  sbm_axi_port_split #(
+      .SPAN_W(SPAN_W)
+  ) u_split (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_map       (cfg.map),
+      .port_enable   (port_enable),
+      .page_bits_q   (page_bits_q),
+      .pc_bits_q     (pc_bits_q),
+      .axi_arvalid   (axi_arvalid),
+      .axi_arready   (axi_arready),
+      .axi_arid      (axi_arid),
+      .axi_araddr    (axi_araddr),
+      .axi_arlen     (axi_arlen),
+      .axi_arsize    (axi_arsize),
+      .axi_arburst   (axi_arburst),
+      .axi_arqos     (axi_arqos),
+      .urgent_q      (urgent_q),
+      .rsv_slot_free (rsv_slot_free),
+      .rsv_slot_next (rsv_slot_next),
+      .rsv_valid     (rsv_valid),
+      .rsv_pc        (rsv_pc),
+      .rsv_id        (rsv_id),
+      .rsv_first     (rsv_first),
+      .rsv_last      (rsv_last),
+      .rsv_resp      (rsv_resp),
+      .port_rd_valid (port_rd_valid),
+      .port_rd_access(port_rd_access),
+      .port_rd_ready (port_rd_ready),
+      .split_pend_tag(port_rd_pend_tag),
+      .split_active  (rd_split_active)
+  );
 
   sbm_axi_port_read u_read (
       .clk               (clk),
       .rst_n             (rst_n),
-      .beat_valid_q      (beat_valid_q[DIR_RD]),
-      .beat_advance      (beat_advance[DIR_RD]),
-      .beat_id_q         (beat_id_q[DIR_RD]),
-      .beat_qos_q        (beat_qos_q[DIR_RD]),
-      .beat_first_q      (beat_first_q[DIR_RD]),
-      .beat_last_q       (beat_last_q[DIR_RD]),
-      .beat_slverr_q     (beat_slverr_q[DIR_RD]),
-      .map_dram_addr     (map_dram_addr[DIR_RD]),
-      .map_decerr        (map_decerr[DIR_RD]),
-      .urgent_q          (urgent_q),
-      .port_rd_valid     (port_rd_valid),
-      .port_rd_access    (port_rd_access),
-      .port_rd_ready     (port_rd_ready),
+      .rsv_slot_free     (rsv_slot_free),
+      .rsv_slot_next     (rsv_slot_next),
+      .rsv_valid         (rsv_valid),
+      .rsv_pc            (rsv_pc),
+      .rsv_id            (rsv_id),
+      .rsv_first         (rsv_first),
+      .rsv_last          (rsv_last),
+      .rsv_resp          (rsv_resp),
       .rr_fill_valid     (rr_fill_valid),
       .rr_fill_slot      (rr_fill_slot),
       .port_rr_read_valid(port_rr_read_valid),
@@ -591,29 +615,15 @@ module sbm_axi_port
       .axi_rdata         (axi_rdata),
       .axi_rresp         (axi_rresp),
       .axi_rlast         (axi_rlast),
-      .rd_held_valid     (rd_held_valid),
-      .rd_held_addr      (rd_held_addr),
       .rd_active         (rd_active)
   );
 
-  // PENDING-PAGE TAGS
+  // WRITE PENDING-PAGE TAGS
   // A beat is tagged from its split until the grant that moves it to an insert lane. The lane
   // register is written into the queue at the end of the next cycle, so it carries no tag.
   logic       [DIRS-1:0][PORT_PEND_TAGS-1:0] stage_valid;
   dram_addr_t [DIRS-1:0][PORT_PEND_TAGS-1:0] stage_addr;
 
-  assign stage_valid[DIR_RD] = {
-    rd_held_valid[1],
-    rd_held_valid[0],
-    beat_valid_q[DIR_RD] && !beat_slverr_q[DIR_RD] && !map_decerr[DIR_RD],
-    rest_tag_q[DIR_RD].valid
-  };
-  assign stage_addr[DIR_RD] = {
-    rd_held_addr[1],
-    rd_held_addr[0],
-    map_dram_addr[DIR_RD],
-    {rest_pc_q[DIR_RD], rest_tag_q[DIR_RD].bank, rest_tag_q[DIR_RD].row, COL_W'(0)}
-  };
   assign stage_valid[DIR_WR] = {
     wr_skid_valid_q && !wr_skid_q.err,
     wr_out_valid_q && !wr_out_q.err,
@@ -629,11 +639,6 @@ module sbm_axi_port
 
   for (genvar c = 0; c < NUM_PC; c++) begin : g_tag
     for (genvar k = 0; k < PORT_PEND_TAGS; k++) begin : g_stage
-      assign port_rd_pend_tag[c][k] = '{
-              valid: stage_valid[DIR_RD][k] && (stage_addr[DIR_RD][k].pc == PC_W'(c)),
-              bank: stage_addr[DIR_RD][k].bank,
-              row: stage_addr[DIR_RD][k].row
-          };
       assign port_wr_pend_tag[c][k] = '{
               valid: stage_valid[DIR_WR][k] && (stage_addr[DIR_WR][k].pc == PC_W'(c)),
               bank: stage_addr[DIR_WR][k].bank,
@@ -643,7 +648,7 @@ module sbm_axi_port
   end
 
   // ACTIVITY
-  assign port_active = axi_awvalid || axi_wvalid || axi_arvalid ||
+  assign port_active = axi_awvalid || axi_wvalid || axi_arvalid || rd_split_active ||
                        (|ax_fifo_busy) || (|split_valid) || (|beat_valid_q) ||
                        w_head_valid || (aw_pending_q != '0) ||
                        wr_out_valid_q || rd_active || axi_bvalid || axi_rvalid;

@@ -2,36 +2,29 @@
 module sbm_axi_port_read
   import sbm_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          beat_valid_q,
-    output logic                                          beat_advance,
-    input  logic       [   AXI_ID_W-1:0]                  beat_id_q,
-    input  logic       [  AXI_QOS_W-1:0]                  beat_qos_q,
-    input  logic                                          beat_first_q,
-    input  logic                                          beat_last_q,
-    input  logic                                          beat_slverr_q,
-    input  dram_addr_t                                    map_dram_addr,
-    input  logic                                          map_decerr,
-    input  logic                                          urgent_q,
-    output logic                                          port_rd_valid,
-    output rd_access_t                                    port_rd_access,
-    input  logic                                          port_rd_ready,
-    input  logic       [     NUM_PC-1:0]                  rr_fill_valid,
-    input  logic       [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
-    output logic                                          port_rr_read_valid,
-    output logic       [       PC_W-1:0]                  port_rr_read_pc,
-    output logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot,
-    input  logic       [ AXI_DATA_W-1:0]                  rr_port_read_data,
-    output logic                                          axi_rvalid,
-    input  logic                                          axi_rready,
-    output logic       [   AXI_ID_W-1:0]                  axi_rid,
-    output logic       [ AXI_DATA_W-1:0]                  axi_rdata,
-    output logic       [            1:0]                  axi_rresp,
-    output logic                                          axi_rlast,
-    output logic       [            1:0]                  rd_held_valid,
-    output dram_addr_t [            1:0]                  rd_held_addr,
-    output logic                                          rd_active
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    output logic [     NUM_PC-1:0]                  rsv_slot_free,
+    output logic [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rsv_slot_next,
+    input  logic [            1:0]                  rsv_valid,
+    input  logic [            1:0][       PC_W-1:0] rsv_pc,
+    input  logic [            1:0][   AXI_ID_W-1:0] rsv_id,
+    input  logic [            1:0]                  rsv_first,
+    input  logic [            1:0]                  rsv_last,
+    input  logic [            1:0][            1:0] rsv_resp,
+    input  logic [     NUM_PC-1:0]                  rr_fill_valid,
+    input  logic [     NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
+    output logic                                    port_rr_read_valid,
+    output logic [       PC_W-1:0]                  port_rr_read_pc,
+    output logic [RBUF_SLOT_W-1:0]                  port_rr_read_slot,
+    input  logic [ AXI_DATA_W-1:0]                  rr_port_read_data,
+    output logic                                    axi_rvalid,
+    input  logic                                    axi_rready,
+    output logic [   AXI_ID_W-1:0]                  axi_rid,
+    output logic [ AXI_DATA_W-1:0]                  axi_rdata,
+    output logic [            1:0]                  axi_rresp,
+    output logic                                    axi_rlast,
+    output logic                                    rd_active
 );
 
   localparam int unsigned R_DEPTH = 4;
@@ -41,12 +34,6 @@ module sbm_axi_port_read
   localparam int unsigned BURST_CNT_W = BEAT_W + 1;
 
   typedef logic [BEAT_W-1:0] beat_t;
-
-  typedef struct packed {
-    dram_addr_t             addr;
-    logic [RBUF_SLOT_W-1:0] slot;
-    logic [AXI_QOS_W-1:0]   qos;
-  } rd_entry_t;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -96,73 +83,33 @@ module sbm_axi_port_read
   logic  [BURST_CNT_W-1:0]                bursts_q;  // bursts with beats not yet picked for R
 
   logic  [     NUM_PC-1:0][RBUF_SLOT_W:0] free_pick;
-  logic                                   rm_pc;
-  logic                                   rm_err;
-  logic  [            1:0]                rm_resp;
-  logic                                   rsv_slot_ok;
-  beat_t                                  rsv_beat;
-  logic                                   rsv;
-  logic  [   AXI_ID_W-1:0]                rsv_id;
-  beat_t                                  rsv_tail;
-  logic                                   rsv_busy;
+  logic  [            1:0]                rsv;  // lane 0 is the older beat
+  beat_t [            1:0]                rsv_beat;
+  logic  [            1:0]                rsv_err;
+  beat_t [            1:0]                rsv_tail;
+  logic  [            1:0]                rsv_busy;
+  logic                                   rsv_same_id;
+  logic  [BURST_CNT_W-1:0]                rsv_bursts;
 
   for (genvar c = 0; c < NUM_PC; c++) begin : g_free
-    assign free_pick[c] = find_first(free_q[c*RBUF_SLOTS+:RBUF_SLOTS]);
+    assign free_pick[c]     = find_first(free_q[c*RBUF_SLOTS+:RBUF_SLOTS]);
+    assign rsv_slot_free[c] = free_pick[c][RBUF_SLOT_W];
+    assign rsv_slot_next[c] = free_pick[c][RBUF_SLOT_W-1:0];
   end
 
-  assign rm_pc       = map_dram_addr.pc;
-  assign rm_err      = beat_slverr_q || map_decerr;
-  assign rm_resp     = beat_slverr_q ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
-  assign rsv_slot_ok = free_pick[rm_pc][RBUF_SLOT_W];
-  assign rsv_beat    = {rm_pc, free_pick[rm_pc][RBUF_SLOT_W-1:0]};
-  assign rsv_id      = beat_id_q;
-  assign rsv_tail    = tail_q[rsv_id];
-  assign rsv_busy    = busy_q[rsv_id];
-
-  logic rd_skid_valid_q;
-
-  assign beat_advance = beat_valid_q && rsv_slot_ok && (rm_err || !rd_skid_valid_q);
-  assign rsv = beat_advance;
-
-  // READ ACCESS
-  rd_entry_t rd_new;
-  logic      rd_new_valid;
-  rd_entry_t rd_out_q;
-  logic      rd_out_valid_q;
-  rd_entry_t rd_skid_q;
-  logic      rd_out_load;
-  logic      rd_pop;
-
-  assign rd_new_valid = rsv && !rm_err;
-  assign rd_new = '{addr: map_dram_addr, slot: rsv_beat[RBUF_SLOT_W-1:0], qos: beat_qos_q};
-  assign rd_pop = rd_out_valid_q && port_rd_ready;
-  assign rd_out_load = !rd_out_valid_q || rd_pop;
-
-  always_ff @(posedge clk) begin
-    if (rd_out_load && (rd_skid_valid_q || rd_new_valid))
-      rd_out_q <= rd_skid_valid_q ? rd_skid_q : rd_new;
-    if (rd_new_valid && (rd_skid_valid_q || !rd_out_load)) rd_skid_q <= rd_new;
+  assign rsv = rsv_valid;
+  for (genvar l = 0; l < 2; l++) begin : g_rsv
+    assign rsv_beat[l] = {rsv_pc[l], free_pick[rsv_pc[l]][RBUF_SLOT_W-1:0]};
+    assign rsv_err[l]  = (rsv_resp[l] != AXI_RESP_OKAY);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_out_valid_q  <= 1'b0;
-      rd_skid_valid_q <= 1'b0;
-    end else begin
-      if (rd_out_load) rd_out_valid_q <= rd_skid_valid_q || rd_new_valid;
-      rd_skid_valid_q <= rd_out_load ? (rd_skid_valid_q && rd_new_valid) : (rd_skid_valid_q || rd_new_valid);
-    end
-  end
-
-  assign port_rd_valid         = rd_out_valid_q;
-  assign port_rd_access.addr   = rd_out_q.addr;
-  assign port_rd_access.slot   = rd_out_q.slot;
-  assign port_rd_access.qos    = rd_out_q.qos;
-  assign port_rd_access.urgent = urgent_q;
-
-  // Accesses held for the arbiter, for the pending-page tags
-  assign rd_held_valid         = {rd_skid_valid_q, rd_out_valid_q};
-  assign rd_held_addr          = {rd_skid_q.addr, rd_out_q.addr};
+  // The younger lane joins behind the older one when both carry one ID
+  assign rsv_same_id = rsv[0] && (rsv_id[1] == rsv_id[0]);
+  assign rsv_tail[0] = tail_q[rsv_id[0]];
+  assign rsv_busy[0] = busy_q[rsv_id[0]];
+  assign rsv_tail[1] = rsv_same_id ? rsv_beat[0] : tail_q[rsv_id[1]];
+  assign rsv_busy[1] = rsv_same_id || busy_q[rsv_id[1]];
+  assign rsv_bursts  = BURST_CNT_W'(rsv[0] && rsv_first[0]) + BURST_CNT_W'(rsv[1] && rsv_first[1]);
 
   // READ RETURN ORDER
   // The cursor follows the burst being returned through the next pointers.
@@ -190,10 +137,14 @@ module sbm_axi_port_read
   logic     [         1:0] pick_resp;
   logic                    pick_next_valid;
   beat_t                   pick_next;
-  logic                    pick_linked;  // this cycle's reservation links behind the picked beat
-  logic                    cur_capture;  // a waiting cursor takes this cycle's reservation
-  logic                    rsv_link;
-  logic                    rsv_head;
+  logic     [         1:0] linked;  // a reservation links behind the picked beat
+  logic                    pick_linked;
+  beat_t                   linked_beat;
+  logic     [         1:0] capture;  // a waiting cursor takes a reservation
+  logic                    cur_capture;
+  beat_t                   capture_beat;
+  logic     [         1:0] rsv_link;
+  logic     [         1:0] rsv_head;
   logic     [   BEATS-1:0] start_vec;
   logic     [    BEAT_W:0] ns_pick;
 
@@ -235,10 +186,18 @@ module sbm_axi_port_read
   assign pick_next_valid = next_valid_q[pick_beat];
 
   // Reservation joins its ID: behind a waiting cursor, behind the tail, or as a head
-  assign cur_capture = rsv && cur_valid_q && !fol_valid_q && (rsv_id == cur_id_q) && !rsv_busy && !pick_ns;
-  assign rsv_link = rsv && rsv_busy;
-  assign rsv_head = rsv && !rsv_busy && !cur_capture;
-  assign pick_linked = pick && rsv_link && (rsv_tail == pick_beat);
+  for (genvar l = 0; l < 2; l++) begin : g_join
+    assign capture[l] = rsv[l] && cur_valid_q && !fol_valid_q && (rsv_id[l] == cur_id_q) &&
+                        !rsv_busy[l] && !pick_ns;
+    assign rsv_link[l] = rsv[l] && rsv_busy[l];
+    assign rsv_head[l] = rsv[l] && !rsv_busy[l] && !capture[l];
+    assign linked[l] = pick && rsv_link[l] && (rsv_tail[l] == pick_beat);
+  end
+
+  assign cur_capture  = |capture;
+  assign capture_beat = capture[0] ? rsv_beat[0] : rsv_beat[1];
+  assign pick_linked  = |linked;
+  assign linked_beat  = linked[0] ? rsv_beat[0] : rsv_beat[1];
 
   // Preselect the next head, skipping the one held now
   always_comb begin
@@ -274,10 +233,10 @@ module sbm_axi_port_read
       cur_id_q    <= pick_id;
       cur_open_q  <= !pick_last;
       fol_valid_q <= pick_next_valid || pick_linked;
-      fol_q       <= pick_linked ? rsv_beat : pick_next;
+      fol_q       <= pick_linked ? linked_beat : pick_next;
     end else if (cur_capture) begin
       fol_valid_q <= 1'b1;
-      fol_q       <= rsv_beat;
+      fol_q       <= capture_beat;
     end
   end
 
@@ -302,18 +261,24 @@ module sbm_axi_port_read
         head_q[pick_beat]   <= 1'b0;
       end
       if (pick_ns && fol_valid_q) head_q[fol_q] <= 1'b1;
-      if (rsv_link) begin
-        next_q[rsv_tail]       <= rsv_beat;
-        next_valid_q[rsv_tail] <= 1'b1;
+
+      // New beats first, so that the younger lane may link behind the older one
+      for (int l = 0; l < 2; l++) begin
+        if (rsv[l]) begin
+          free_q[rsv_beat[l]]       <= 1'b0;
+          filled_q[rsv_beat[l]]     <= rsv_err[l];
+          head_q[rsv_beat[l]]       <= rsv_head[l];
+          last_q[rsv_beat[l]]       <= rsv_last[l];
+          next_valid_q[rsv_beat[l]] <= 1'b0;
+          owner_q[rsv_beat[l]]      <= rsv_id[l];
+          beat_resp_q[rsv_beat[l]]  <= rsv_resp[l];
+        end
       end
-      if (rsv) begin
-        free_q[rsv_beat]       <= 1'b0;
-        filled_q[rsv_beat]     <= rm_err;
-        head_q[rsv_beat]       <= rsv_head;
-        last_q[rsv_beat]       <= beat_last_q;
-        next_valid_q[rsv_beat] <= 1'b0;
-        owner_q[rsv_beat]      <= rsv_id;
-        beat_resp_q[rsv_beat]  <= rm_err ? rm_resp : AXI_RESP_OKAY;
+      for (int l = 0; l < 2; l++) begin
+        if (rsv_link[l]) begin
+          next_q[rsv_tail[l]]       <= rsv_beat[l];
+          next_valid_q[rsv_tail[l]] <= 1'b1;
+        end
       end
     end
   end
@@ -328,18 +293,20 @@ module sbm_axi_port_read
       bursts_q     <= '0;
     end else begin
       if (pick && !pick_next_valid && !pick_linked) busy_q[pick_id] <= 1'b0;
-      if (rsv) begin
-        tail_q[rsv_id] <= rsv_beat;
-        busy_q[rsv_id] <= 1'b1;
+      for (int l = 0; l < 2; l++) begin
+        if (rsv[l]) begin
+          tail_q[rsv_id[l]] <= rsv_beat[l];
+          busy_q[rsv_id[l]] <= 1'b1;
+        end
+        if (rsv[l] && rsv_first[l] && !rsv_last[l]) begin
+          open_q       <= 1'b1;
+          open_first_q <= rsv_beat[l];
+        end else if (rsv[l] && rsv_last[l]) begin
+          open_q <= 1'b0;
+        end
       end
-      if (rsv && beat_first_q && !beat_last_q) begin
-        open_q       <= 1'b1;
-        open_first_q <= rsv_beat;
-      end else if (rsv && beat_last_q) begin
-        open_q <= 1'b0;
-      end
-      if ((rsv && beat_first_q) != (pick && pick_last)) begin
-        bursts_q <= (pick && pick_last) ? bursts_q - 1'b1 : bursts_q + 1'b1;
+      if ((rsv_bursts != '0) || (pick && pick_last)) begin
+        bursts_q <= bursts_q + rsv_bursts - BURST_CNT_W'(pick && pick_last);
       end
     end
   end
@@ -414,6 +381,6 @@ module sbm_axi_port_read
   assign axi_rlast = r_head.last;
 
   // ACTIVITY
-  assign rd_active = rd_out_valid_q || (bursts_q != '0) || p1_valid_q || p2_valid_q;
+  assign rd_active = (bursts_q != '0) || p1_valid_q || p2_valid_q;
 
 endmodule

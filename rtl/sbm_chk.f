@@ -7,6 +7,7 @@ rtl/chk/sbm_write_queue_chk.sv
 rtl/chk/sbm_scheduler_chk.sv
 rtl/chk/sbm_page_policy_chk.sv
 rtl/chk/sbm_axi_port_chk.sv
+rtl/chk/sbm_axi_port_split_chk.sv
 rtl/chk/sbm_axi_port_read_chk.sv
 rtl/chk/sbm_port_arb_chk.sv
 rtl/chk/sbm_apb_chk.sv

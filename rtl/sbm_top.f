@@ -6,6 +6,7 @@ rtl/sbm_regs.sv
 rtl/sbm_init_power.sv
 rtl/sbm_dfi_mux.sv
 rtl/sbm_addr_map.sv
+rtl/sbm_axi_port_split.sv
 rtl/sbm_axi_port_read.sv
 rtl/sbm_axi_port.sv
 rtl/sbm_port_arb.sv

@@ -161,9 +161,9 @@ module sbm_top
   );
 
   // HOST PORTS
-  logic       [NUM_PORTS-1:0]                               port_rd_valid;
-  rd_access_t [NUM_PORTS-1:0]                               port_rd_access;
-  logic       [NUM_PORTS-1:0]                               port_rd_ready;
+  logic       [NUM_PORTS-1:0][   NUM_PC-1:0]                port_rd_valid;
+  rd_access_t [NUM_PORTS-1:0][   NUM_PC-1:0]                port_rd_access;
+  logic       [NUM_PORTS-1:0][   NUM_PC-1:0]                port_rd_ready;
   logic       [NUM_PORTS-1:0]                               port_wr_valid;
   wr_access_t [NUM_PORTS-1:0]                               port_wr_access;
   logic       [NUM_PORTS-1:0]                               port_wr_ready;
@@ -281,10 +281,10 @@ module sbm_top
     end
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
-      assign rd_req_valid[p]   = port_rd_valid[p] && (port_rd_access[p].addr.pc == PC_W'(c));
-      assign rd_req_payload[p] = port_rd_access[p];
-      assign rd_req_qos[p]     = port_rd_access[p].qos;
-      assign rd_req_urgent[p]  = port_rd_access[p].urgent;
+      assign rd_req_valid[p]   = port_rd_valid[p][c];
+      assign rd_req_payload[p] = port_rd_access[p][c];
+      assign rd_req_qos[p]     = port_rd_access[p][c].qos;
+      assign rd_req_urgent[p]  = port_rd_access[p][c].urgent;
       assign wr_req_valid[p]   = port_wr_valid[p] && (port_wr_access[p].addr.pc == PC_W'(c));
       assign wr_req_payload[p] = port_wr_access[p];
       assign wr_req_qos[p]     = port_wr_access[p].qos;
@@ -379,9 +379,11 @@ module sbm_top
     );
   end
 
-  // A port sees the grant of the arbiter of the pseudo-channel it addresses
+  // A port reads from both pseudo-channels at once and writes to the one its access addresses
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ready
-    assign port_rd_ready[p] = rd_arb_grant[port_rd_access[p].addr.pc][p];
+    for (genvar c = 0; c < NUM_PC; c++) begin : g_pc_ready
+      assign port_rd_ready[p][c] = rd_arb_grant[c][p];
+    end
     assign port_wr_ready[p] = wr_arb_grant[port_wr_access[p].addr.pc][p];
   end
 

@@ -39,9 +39,9 @@ module sbm_axi_port_chk
     input logic       [ AXI_DATA_W-1:0]                  axi_rdata,
     input logic       [            1:0]                  axi_rresp,
     input logic                                          axi_rlast,
-    input logic                                          port_rd_valid,
-    input rd_access_t                                    port_rd_access,
-    input logic                                          port_rd_ready,
+    input logic       [     NUM_PC-1:0]                  port_rd_valid,
+    input rd_access_t [     NUM_PC-1:0]                  port_rd_access,
+    input logic       [     NUM_PC-1:0]                  port_rd_ready,
     input logic                                          port_wr_valid,
     input wr_access_t                                    port_wr_access,
     input logic                                          port_wr_ready,
@@ -51,11 +51,7 @@ module sbm_axi_port_chk
     input logic       [       PC_W-1:0]                  port_rr_read_pc,
     input logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot,
     // internal
-    input logic       [            1:0]                  beat_advance,
-    input logic                                          wr_pop,
-    input logic       [            1:0]                  ax_fifo_busy,
-    input logic       [            1:0]                  split_valid,
-    input logic       [            1:0]                  beat_valid_q
+    input logic                                          wr_pop
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -102,26 +98,23 @@ module sbm_axi_port_chk
   else $error("axi_port: R dropped or changed before RREADY");
 
   // ACCESSES TO THE ARBITERS
-  a_rd_access_held :
-  assert property (port_rd_valid && !port_rd_ready |=> port_rd_valid && $stable(
-      {port_rd_access.addr, port_rd_access.slot, port_rd_access.qos}
-  ))
-  else $error("axi_port: read access dropped or changed before its grant");
+  for (genvar c = 0; c < NUM_PC; c++) begin : g_rd_access
+    a_rd_access_held :
+    assert property (port_rd_valid[c] && !port_rd_ready[c] |=> port_rd_valid[c] && $stable(
+        {port_rd_access[c].addr, port_rd_access[c].slot, port_rd_access[c].qos}
+    ))
+    else $error("axi_port: PC%0d read access dropped or changed before its grant", c);
+
+    a_rd_access_pc :
+    assert property (port_rd_valid[c] |-> port_rd_access[c].addr.pc == PC_W'(c))
+    else $error("axi_port: read access to another pseudo-channel on the PC%0d request", c);
+  end
 
   a_wr_access_held :
   assert property (port_wr_valid && !port_wr_ready |=> port_wr_valid && $stable(
       {port_wr_access.addr, port_wr_access.qos, port_wr_access.strb, port_wr_access.data}
   ))
   else $error("axi_port: write access dropped or changed before its grant");
-
-  // A read access reaches its arbiter no earlier than four cycles after AR, and B
-  // follows the grant of the last beat by at least one cycle (checked below). A read
-  // accepted in or after the B handshake cycle is therefore inserted at least four
-  // cycles after the write, and its read-after-write lookup sees it.
-  a_read_path_depth :
-  assert property (!ax_fifo_busy[0] && !split_valid[0] && !beat_valid_q[0] |=>
-                   !beat_advance[0] ##1 !beat_advance[0])
-  else $error("axi_port: read access reserved too soon after AR");
 
   // BURST FRAMING MODEL
   int unsigned aw_len_q[$];

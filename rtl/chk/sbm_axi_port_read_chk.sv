@@ -4,24 +4,24 @@
 module sbm_axi_port_read_chk
   import sbm_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic [           NUM_PC-1:0]                  rr_fill_valid,
-    input logic [           NUM_PC-1:0][RBUF_SLOT_W-1:0] rr_fill_slot,
-    input logic                                          port_rr_read_valid,
-    input logic [             PC_W-1:0]                  port_rr_read_pc,
-    input logic [      RBUF_SLOT_W-1:0]                  port_rr_read_slot,
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic [           NUM_PC-1:0]                       rr_fill_valid,
+    input logic [           NUM_PC-1:0][     RBUF_SLOT_W-1:0] rr_fill_slot,
+    input logic                                               port_rr_read_valid,
+    input logic [             PC_W-1:0]                       port_rr_read_pc,
+    input logic [      RBUF_SLOT_W-1:0]                       port_rr_read_slot,
     // internal
-    input logic [NUM_PC*RBUF_SLOTS-1:0]                  free_q,
-    input logic [NUM_PC*RBUF_SLOTS-1:0]                  filled_q,
-    input logic                                          rsv,
-    input logic [ PC_W+RBUF_SLOT_W-1:0]                  rsv_beat,
-    input logic [         AXI_ID_W-1:0]                  rsv_id,
-    input logic                                          rsv_busy,
-    input logic                                          pick,
-    input logic [         AXI_ID_W-1:0]                  pick_id,
-    input logic                                          fol_valid_q,
-    input logic [ PC_W+RBUF_SLOT_W-1:0]                  fol_q
+    input logic [NUM_PC*RBUF_SLOTS-1:0]                       free_q,
+    input logic [NUM_PC*RBUF_SLOTS-1:0]                       filled_q,
+    input logic [                  1:0]                       rsv,
+    input logic [                  1:0][PC_W+RBUF_SLOT_W-1:0] rsv_beat,
+    input logic [                  1:0][        AXI_ID_W-1:0] rsv_id,
+    input logic [                  1:0]                       rsv_busy,
+    input logic                                               pick,
+    input logic [         AXI_ID_W-1:0]                       pick_id,
+    input logic                                               fol_valid_q,
+    input logic [ PC_W+RBUF_SLOT_W-1:0]                       fol_q
 );
 
   default clocking cb @(posedge clk);
@@ -30,9 +30,15 @@ module sbm_axi_port_read_chk
   default disable iff (!rst_n);
 
   // RETURN SLOTS
-  a_reserve_free :
-  assert property (rsv |-> free_q[rsv_beat])
-  else $error("axi_port: slot %0d reserved twice", rsv_beat);
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    a_reserve_free :
+    assert property (rsv[l] |-> free_q[rsv_beat[l]])
+    else $error("axi_port: slot %0d reserved twice", rsv_beat[l]);
+  end
+
+  a_reserve_in_order :
+  assert property (rsv[1] |-> rsv[0] && (rsv_beat[1] != rsv_beat[0]))
+  else $error("axi_port: younger reservation without the older one, or both on one slot");
 
   a_fill_reserved :
   assert property (rr_fill_valid[0] |-> !free_q[{1'b0, rr_fill_slot[0]}] &&
@@ -57,7 +63,7 @@ module sbm_axi_port_read_chk
   // that ID resumes on R without waiting for the head preselect.
   logic                picked_q;
   logic [AXI_ID_W-1:0] last_pick_id_q;
-  logic                resume;
+  logic [         1:0] resume;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,12 +75,14 @@ module sbm_axi_port_read_chk
     end
   end
 
-  assign resume = rsv && !rsv_busy && picked_q && (rsv_id == last_pick_id_q) && !fol_valid_q &&
-                  !pick;
+  for (genvar l = 0; l < 2; l++) begin : g_resume
+    assign resume[l] = rsv[l] && !rsv_busy[l] && picked_q && (rsv_id[l] == last_pick_id_q) &&
+                       !fol_valid_q && !pick;
 
-  a_cursor_resume :
-  assert property (resume |=> fol_valid_q && (fol_q == $past(rsv_beat)))
-  else $error("axi_port: new beat of ID %0d did not join the waiting cursor", $past(rsv_id));
+    a_cursor_resume :
+    assert property (resume[l] |=> fol_valid_q && (fol_q == $past(rsv_beat[l])))
+    else $error("axi_port: new beat of ID %0d did not join the waiting cursor", $past(rsv_id[l]));
+  end
 
 endmodule
 

@@ -50,9 +50,9 @@ module tb_axi_port;
   logic       [            1:0]                     axi_rresp;
   logic                                             axi_rlast;
   logic                                             port_urgent;
-  logic                                             port_rd_valid;
-  rd_access_t                                       port_rd_access;
-  logic                                             port_rd_ready;
+  logic       [     NUM_PC-1:0]                     port_rd_valid;
+  rd_access_t [     NUM_PC-1:0]                     port_rd_access;
+  logic       [     NUM_PC-1:0]                     port_rd_ready;
   logic                                             port_wr_valid;
   wr_access_t                                       port_wr_access;
   logic                                             port_wr_ready;
@@ -228,6 +228,7 @@ module tb_axi_port;
   longint wr_first_grant;
   longint wr_last_grant_cycle;
   longint r_first;
+  longint ar_cycle;
   longint r_last;
 
   function automatic void queue_read(input ax_item_t ax);
@@ -353,15 +354,16 @@ module tb_axi_port;
 
   // PENDING-PAGE TAGS
   // Slot 0 of each pseudo-channel names the rest of the burst in the splitter, the others a beat
-  // past the splitter. Those beats are exactly the oldest accesses not yet granted, and a beat stays
-  // tagged until its grant.
+  // past the splitter. Per pseudo-channel, those beats are exactly its oldest accesses not yet
+  // granted, and a beat stays tagged until its grant.
   localparam int TAG_WINDOW = 8;
   localparam int REST_WINDOW = 64;
 
-  typedef dram_addr_t tag_window_t[TAG_WINDOW];
+  typedef dram_addr_t tag_window_t[NUM_PC][TAG_WINDOW];
+  typedef int pc_count_t[NUM_PC];
 
-  int rd_staged_last;
-  int wr_staged_last;
+  pc_count_t rd_staged_last;
+  pc_count_t wr_staged_last;
   longint rd_rest_tags;
   longint wr_rest_tags;
   longint rd_staged_tags;
@@ -371,32 +373,46 @@ module tb_axi_port;
     return (addr.pc == PC_W'(c)) && (addr.bank == tag.bank) && (addr.row == tag.row);
   endfunction
 
-  function automatic void check_tags(
-      input string dir, input pend_tag_t [NUM_PC-1:0][PORT_PEND_TAGS-1:0] tags,
-      input tag_window_t oldest, input int known, input dram_addr_t rest_window[$],
-      input int staged_last, output int staged, output int rest);
-    bit used[TAG_WINDOW];
-    staged = 0;
-    rest   = 0;
-    for (int c = 0; c < NUM_PC; c++) begin
-      for (int k = 1; k < PORT_PEND_TAGS; k++) if (tags[c][k].valid) staged++;
+  // Oldest accesses of each pseudo-channel among the first REST_WINDOW expected
+  function automatic void tag_windows(input dram_addr_t window[$], output tag_window_t oldest,
+                                      output pc_count_t known);
+    for (int c = 0; c < NUM_PC; c++) known[c] = 0;
+    foreach (window[i]) begin
+      int c;
+      c = int'(window[i].pc);
+      if (known[c] < TAG_WINDOW) oldest[c][known[c]] = window[i];
+      known[c]++;
     end
-    check(staged <= known && staged <= TAG_WINDOW, $sformatf(
-          "%s: %0d beats tagged, %0d not yet granted", dir, staged, known));
-    check(staged >= staged_last, $sformatf(
-          "%s: %0d beats tagged after %0d, a beat lost its tag before its grant",
-          dir,
-          staged,
-          staged_last
-          ));
-    for (int i = 0; i < TAG_WINDOW; i++) used[i] = 0;
+  endfunction
+
+  function automatic void check_tags(input string dir,
+                                     input pend_tag_t [NUM_PC-1:0][PORT_PEND_TAGS-1:0] tags,
+                                     input dram_addr_t window[$], input pc_count_t staged_last,
+                                     output pc_count_t staged, output int rest);
+    tag_window_t oldest;
+    pc_count_t known;
+    bit used[TAG_WINDOW];
+    tag_windows(window, oldest, known);
+    rest = 0;
     for (int c = 0; c < NUM_PC; c++) begin
+      staged[c] = 0;
+      for (int k = 1; k < PORT_PEND_TAGS; k++) if (tags[c][k].valid) staged[c]++;
+      check(staged[c] <= known[c] && staged[c] <= TAG_WINDOW, $sformatf(
+            "%s: PC%0d has %0d beats tagged, %0d not yet granted", dir, c, staged[c], known[c]));
+      check(staged[c] >= staged_last[c], $sformatf(
+            "%s: PC%0d has %0d beats tagged after %0d, a beat lost its tag before its grant",
+            dir,
+            c,
+            staged[c],
+            staged_last[c]
+            ));
+      for (int i = 0; i < TAG_WINDOW; i++) used[i] = 0;
       for (int k = 1; k < PORT_PEND_TAGS; k++) begin
         if (tags[c][k].valid) begin
           bit found;
           found = 0;
-          for (int i = 0; i < staged && i < TAG_WINDOW && !found; i++) begin
-            if (!used[i] && same_page(tags[c][k], c, oldest[i])) begin
+          for (int i = 0; i < staged[c] && i < TAG_WINDOW && !found; i++) begin
+            if (!used[i] && same_page(tags[c][k], c, oldest[c][i])) begin
               used[i] = 1;
               found   = 1;
             end
@@ -408,7 +424,7 @@ module tb_axi_port;
                 k,
                 tags[c][k].bank,
                 tags[c][k].row,
-                staged
+                staged[c]
                 ));
         end
       end
@@ -416,7 +432,7 @@ module tb_axi_port;
         bit found;
         rest++;
         found = 0;
-        foreach (rest_window[i]) if (same_page(tags[c][0], c, rest_window[i])) found = 1;
+        foreach (window[i]) if (same_page(tags[c][0], c, window[i])) found = 1;
         check(found, $sformatf("%s: PC%0d rest tag names no page of a beat to come", dir, c));
       end
     end
@@ -431,7 +447,10 @@ module tb_axi_port;
       axi_rready  <= 1'b0;
       axi_bready  <= 1'b0;
     end else begin
-      if (axi_arvalid && axi_arready) void'(ar_queue.pop_front());
+      if (axi_arvalid && axi_arready) begin
+        void'(ar_queue.pop_front());
+        ar_cycle = cycle;
+      end
       if (!axi_arvalid || axi_arready) begin
         axi_arvalid <= 1'b0;
         if (ar_queue.size() != 0 && chance(valid_pct)) begin
@@ -479,16 +498,16 @@ module tb_axi_port;
   end
 
   // ARBITER AND RETURN BUFFER MODEL
-  logic rd_grant_enable;
+  logic [NUM_PC-1:0] rd_grant_enable;
   logic wr_grant_enable;
   logic urgent_q;
 
-  assign port_rd_ready = port_rd_valid && rd_grant_enable;
+  assign port_rd_ready = port_rd_valid & rd_grant_enable;
   assign port_wr_ready = port_wr_valid && wr_grant_enable;
 
   always @(posedge clk) begin
-    cycle           <= cycle + 1;
-    rd_grant_enable <= chance(rd_grant_pct);
+    cycle <= cycle + 1;
+    for (int c = 0; c < NUM_PC; c++) rd_grant_enable[c] <= chance(rd_grant_pct);
     wr_grant_enable <= chance(wr_grant_pct);
     port_urgent     <= chance(10);
     urgent_q        <= port_urgent;
@@ -505,45 +524,54 @@ module tb_axi_port;
         end
       end
     end else begin
-      // Read tags, before this cycle's grant leaves the expectations
+      // Read tags, before this cycle's grants leave the expectations
       begin
-        tag_window_t oldest;
-        dram_addr_t rest_window[$];
-        int staged;
+        dram_addr_t window[$];
+        pc_count_t staged;
         int rest;
-        rest_window.delete();
-        foreach (oldest[i]) oldest[i] = (i < rd_expect.size()) ? rd_expect[i].addr : '0;
+        window.delete();
         for (int i = 0; i < rd_expect.size() && i < REST_WINDOW; i++)
-        rest_window.push_back(rd_expect[i].addr);
-        check_tags("read", port_rd_pend_tag, oldest, rd_expect.size(), rest_window, rd_staged_last,
-                   staged, rest);
-        rd_staged_last = staged - int'(port_rd_valid && port_rd_ready);
-        rd_staged_tags += longint'(staged);
+        window.push_back(rd_expect[i].addr);
+        check_tags("read", port_rd_pend_tag, window, rd_staged_last, staged, rest);
+        for (int c = 0; c < NUM_PC; c++) begin
+          rd_staged_last[c] = staged[c] - int'(port_rd_valid[c] && port_rd_ready[c]);
+          rd_staged_tags += longint'(staged[c]);
+        end
         rd_rest_tags += longint'(rest);
       end
 
-      // Read grants
-      if (port_rd_valid && port_rd_ready) begin
-        rd_grants++;
-        if (rd_first_grant < 0) rd_first_grant = cycle;
-        rd_last_grant = cycle;
-        check(port_rd_access.urgent == urgent_q,
-              "read access urgency is not the last cycle's input");
-        if (rd_expect.size() == 0) begin
-          check(0, "read access with none expected");
-        end else begin
-          check(port_rd_access.addr == rd_expect[0].addr, $sformatf(
-                "read access address %h, expected %h", port_rd_access.addr, rd_expect[0].addr));
-          check(port_rd_access.qos == rd_expect[0].qos, "read access QoS");
-          void'(rd_expect.pop_front());
+      // Read grants, in AR order within each pseudo-channel
+      for (int c = 0; c < NUM_PC; c++) begin
+        if (port_rd_valid[c] && port_rd_ready[c]) begin
+          int index;
+          rd_grants++;
+          if (rd_first_grant < 0) rd_first_grant = cycle;
+          rd_last_grant = cycle;
+          check(port_rd_access[c].urgent == urgent_q,
+                "read access urgency is not the last cycle's input");
+          index = -1;
+          foreach (rd_expect[i]) begin
+            if (index < 0 && rd_expect[i].addr.pc == PC_W'(c)) index = i;
+          end
+          if (index < 0) begin
+            check(0, $sformatf("PC%0d read access with none expected", c));
+          end else begin
+            check(port_rd_access[c].addr == rd_expect[index].addr, $sformatf(
+                  "PC%0d read access address %h, expected %h",
+                  c,
+                  port_rd_access[c].addr,
+                  rd_expect[index].addr
+                  ));
+            check(port_rd_access[c].qos == rd_expect[index].qos, "read access QoS");
+            rd_expect.delete(index);
+          end
+          check(!rb_busy[c][port_rd_access[c].slot], $sformatf(
+                "return slot %0d of PC%0d reserved twice", port_rd_access[c].slot, c));
+          rb_busy[c][port_rd_access[c].slot] = 1;
+          fill_pending[c].push_back(
+              '{slot: port_rd_access[c].slot, data: block_data(port_rd_access[c].addr, salt),
+              ready_cycle: cycle + 1 + longint'($urandom_range(fill_delay, 0))});
         end
-        check(!rb_busy[port_rd_access.addr.pc][port_rd_access.slot], $sformatf(
-              "return slot %0d of PC%0d reserved twice", port_rd_access.slot, port_rd_access.addr.pc
-              ));
-        rb_busy[port_rd_access.addr.pc][port_rd_access.slot] = 1;
-        fill_pending[port_rd_access.addr.pc].push_back(
-            '{slot: port_rd_access.slot, data: block_data(port_rd_access.addr, salt),
-            ready_cycle: cycle + 1 + longint'($urandom_range(fill_delay, 0))});
       end
 
       // Fills in random order
@@ -586,35 +614,39 @@ module tb_axi_port;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_staged_last = 0;
-      wr_staged_last = 0;
+      for (int c = 0; c < NUM_PC; c++) begin
+        rd_staged_last[c] = 0;
+        wr_staged_last[c] = 0;
+      end
     end else begin
       // Write tags, before this cycle's grant leaves the expectations
       begin
-        tag_window_t oldest;
-        dram_addr_t rest_window[$];
-        int staged;
+        dram_addr_t window[$];
+        pc_count_t staged;
         int rest;
-        rest_window.delete();
-        foreach (oldest[i]) oldest[i] = (i < wr_expect.size()) ? wr_expect[i].addr : '0;
+        window.delete();
         for (int i = 0; i < wr_expect.size() && i < REST_WINDOW; i++)
-        rest_window.push_back(wr_expect[i].addr);
-        check_tags("write", port_wr_pend_tag, oldest, wr_expect.size(), rest_window, wr_staged_last,
-                   staged, rest);
-        wr_staged_last = staged - int'(port_wr_valid && port_wr_ready);
-        wr_staged_tags += longint'(staged);
+        window.push_back(wr_expect[i].addr);
+        check_tags("write", port_wr_pend_tag, window, wr_staged_last, staged, rest);
+        for (int c = 0; c < NUM_PC; c++) begin
+          wr_staged_last[c] = staged[c] -
+              int'(port_wr_valid && port_wr_ready && (port_wr_access.addr.pc == PC_W'(c)));
+          wr_staged_tags += longint'(staged[c]);
+        end
         wr_rest_tags += longint'(rest);
       end
 
-      // Reservations follow AR beat order
-      if (u_dut.u_read.rsv) begin
-        if (rsv_order.size() == 0) begin
-          check(0, "slot reserved for a beat that was never requested");
-        end else begin
-          reserve_index = rsv_order.pop_front();
-          rd_reserved[reserve_index]++;
-          if (rd_reserved[reserve_index] == rd_beats[reserve_index])
-            rd_reserved_cycle[reserve_index] = cycle;
+      // Reservations follow AR beat order, the older lane first
+      for (int l = 0; l < 2; l++) begin
+        if (u_dut.u_read.rsv[l]) begin
+          if (rsv_order.size() == 0) begin
+            check(0, "slot reserved for a beat that was never requested");
+          end else begin
+            reserve_index = rsv_order.pop_front();
+            rd_reserved[reserve_index]++;
+            if (rd_reserved[reserve_index] == rd_beats[reserve_index])
+              rd_reserved_cycle[reserve_index] = cycle;
+          end
         end
       end
 
@@ -901,6 +933,28 @@ module tb_axi_port;
     check(r_rate > 0.95, $sformatf("R beats at %.3f per cycle", r_rate));
   endtask
 
+  // An unloaded 256-byte burst asks its arbiters from the second cycle after its AR handshake and
+  // leaves the splitter in four cycles, two beats per cycle
+  task automatic split_rate_phase();
+    ax_item_t ax;
+    set_knobs(100, 100, 100, 0, 100);
+    for (int n = 0; n < 8; n++) begin
+      rd_first_grant = -1;
+      ax.id = AXI_ID_W'(n);
+      ax.qos = '0;
+      ax.size = 3'd5;
+      ax.burst = AXI_BURST_INCR;
+      ax.len = 8'd7;
+      ax.addr = (32'($urandom_range(32'h3FFF_F, 0)) << 12) | 32'(n * 256);
+      queue_read(ax);
+      drain("split rate");
+      check(rd_first_grant == ar_cycle + 2, $sformatf(
+            "first read access granted %0d cycles after AR", rd_first_grant - ar_cycle));
+      check(rd_last_grant == rd_first_grant + 3, $sformatf(
+            "eight beats granted over %0d cycles", rd_last_grant - rd_first_grant + 1));
+    end
+  endtask
+
   // Bursts of one ID whose data is already in the buffer leave R at one beat per cycle
   task automatic same_id_stream_phase(input logic [AXI_ID_W-1:0] id);
     ax_item_t ax;
@@ -968,8 +1022,10 @@ module tb_axi_port;
     wr_bursts = 0;
     rd_oldest = 0;
     overtakes = 0;
-    rd_staged_last = 0;
-    wr_staged_last = 0;
+    for (int c = 0; c < NUM_PC; c++) begin
+      rd_staged_last[c] = 0;
+      wr_staged_last[c] = 0;
+    end
     rd_rest_tags = 0;
     wr_rest_tags = 0;
     rd_staged_tags = 0;
@@ -1003,6 +1059,7 @@ module tb_axi_port;
     set_knobs(100, 100, 100, 0, 100);
     throughput_phase(15);
     throughput_phase(0);
+    split_rate_phase();
     same_id_stream_phase(AXI_ID_W'($urandom));
 
     // A random map with the bank hash
