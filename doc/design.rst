@@ -13,9 +13,11 @@ asynchronous reset of every control flop.
 ========================  =========  ==============================================================
 Unit                      Instances  Owns
 ========================  =========  ==============================================================
-``sbm_axi_port``          4          AXI channels, burst split, strobes, B order
-``sbm_axi_port_read``     4          Return slot reservation, read accesses, per-ID R order
-``sbm_addr_map``          8          Bit-select decode and XOR bank hash, one per port and direction
+``sbm_axi_port``          4          AXI channels, write burst split, strobes, B order
+``sbm_axi_port_split``    4          AR buffer, two-beat read split, beat buffers, slot order
+``sbm_axi_port_read``     4          Return slot reservation, per-ID R order
+``sbm_addr_map``          12         Bit-select decode and XOR bank hash, per port one for writes
+                                     and one per pseudo-channel for reads
 ``sbm_port_arb``          4          Two grants per cycle into one queue, credits, QoS and urgency
 ``sbm_pc``                2          One pseudo-channel: queues, policy, timing, scheduler, refresh
 ``sbm_read_queue``        2          Read CAM, payload, RAW wait and forward flags
@@ -39,7 +41,8 @@ Unit                      Instances  Owns
 Data flow
 ---------
 
-A read burst is split in its port into one 32-byte access per cycle. Each access is mapped to its
+A read burst is split in its port into up to two 32-byte accesses per cycle, one for each
+pseudo-channel. Each access is mapped to its
 pseudo-channel, bank, row and column, takes a slot in the port's partition of that pseudo-channel's
 return buffer, and joins the list of its ID. It then asks the read arbiter of its pseudo-channel for
 a grant. A granted access enters the read queue in the next cycle, where it looks up the write queue
@@ -56,7 +59,8 @@ Interfaces between units
 
 "Cycle" means the controller clock and CK the DRAM clock, four per cycle.
 
-- The port holds a registered access until the arbiter of its pseudo-channel grants it. The grant
+- The port holds a registered access until the arbiter of its pseudo-channel grants it. For reads
+  it holds one per pseudo-channel, for writes one in all. The grant
   is combinational from the request and the arbiter's registered credits, and the access appears on
   the arbiter's insert lane in the next cycle. Lane 0 is older in the queue than lane 1.
 - The arbiters keep credits for queue entries and, for writes, for even and odd write-buffer slots.
@@ -86,6 +90,71 @@ Interfaces between units
 - The read return tells a port of a fill one cycle before it writes the return buffer. The port
   picks the beat in the next cycle and reads the buffer in the cycle after, so the read always
   follows the write. A checker asserts that order, because a shorter port pipeline would break it.
+
+Port front end
+--------------
+
+A read burst is written into the port's splitter in its AR handshake cycle when the splitter is
+free and no older burst waits. Otherwise it waits in a two-entry AR buffer, whose level alone gives
+ARREADY. In each cycle the splitter takes the beat at its address and, when the following beat maps
+to the other pseudo-channel and finds room there, that beat too. The addresses one and two beats
+ahead are computed in parallel from the splitter's registers, so the second beat costs an adder and
+the pseudo-channel select rather than a second pass through the address logic. Under the default
+map consecutive blocks alternate pseudo-channels, so a 256-byte burst leaves in four cycles. Narrow
+beats in one block and maps that keep neighbouring blocks in one pseudo-channel split one beat per
+cycle.
+
+Each pseudo-channel has its own address map, whose output register is the newer place of that
+pseudo-channel's two-beat buffer. A beat is split into the buffer only while its older place is
+empty, so room is a registered bit and a grant never reaches the splitter. At one grant per cycle
+the buffer holds one beat and takes the next in every cycle.
+
+=====  ==========================================================================================
+Cycle  Unloaded read beat
+=====  ==========================================================================================
+0      AR handshake, burst written into the splitter
+1      Beat split, decoded and registered in its pseudo-channel's buffer
+2      Return slot taken and arbiter asked in the same cycle, grant registered on the insert lane
+3      CAM write
+=====  ==========================================================================================
+
+Return slots are taken in AR order, because the per-ID lists of the R side link beats in the order
+they are reserved. The older reservation lane takes the oldest beat without a slot. The younger lane
+takes the oldest beat of the other pseudo-channel, but only when no beat between the two still waits.
+Each beat carries a 3-bit sequence number from the splitter for this comparison, because at most
+four beats are held. A beat asks its arbiter in the cycle in which it takes its slot, with the slot
+in the payload, and a beat that is not granted keeps its slot and asks again. Error beats (SLVERR or
+DECERR) take a slot that is marked filled and leave the buffer without asking. When both lanes carry
+one ID, the younger beat is linked behind the older one in the same cycle.
+
+Writes keep the release 1.0 front end at one beat per cycle, the rate of W: split, address map
+register, then an access register with a skid register in front of the arbiter.
+
+Pending-page tags
+~~~~~~~~~~~~~~~~~
+
+Each port gives the page policy of each pseudo-channel four registered tags per direction (bank
+after the hash, row, valid). Slot k of port p is entry p x 4 + k of the pseudo-channel's tag input.
+
+====  =================================  ============================
+Slot  Read                               Write
+====  =================================  ============================
+0     Rest of the burst in the splitter  Rest of the burst
+1     Older beat of the buffer           Beat after the address map
+2     Newer beat (address map register)  Access register
+3     Not used                           Skid register
+====  =================================  ============================
+
+A beat is tagged from its split until its grant. In the cycle after its grant it sits in the
+arbiter's insert lane, which is written into the queue at the end of that cycle, so the tags of
+that cycle no longer hold it and the page policy counts the beat once. Error beats carry no tag.
+
+The rest tag of a pseudo-channel is set when the beats left in the splitter include one of that
+pseudo-channel and no bank or row bit changes between the last beat split to it and the last beat
+of the burst. It is registered one cycle after the split. It may therefore still name a beat that
+has just been split, which is then tagged twice, but never one that has entered its queue. For a
+WRAP burst the rest counts toward the pseudo-channel of its next beat only, and an INCR burst that
+crosses 4 KB gets no rest tag.
 
 Reorder queues
 --------------
@@ -174,8 +243,8 @@ latency does not reach the search through the write-buffer busy flags.
 Read return
 -----------
 
-Each pseudo-channel's return buffer has four port partitions of 64 slots. A slot is reserved when
-the beat is split, so a read that has been admitted can always complete. The assembler writes the
+Each pseudo-channel's return buffer has four port partitions of 64 slots. A slot is reserved before
+the beat asks its arbiter, so a read that has been admitted can always complete. The assembler writes the
 reads of one issue cycle together, and forwarded data joins the stream in issue order through a
 16-block forward buffer.
 
