@@ -639,10 +639,14 @@ module sbm_axi_port
 
   for (genvar c = 0; c < NUM_PC; c++) begin : g_tag
     for (genvar k = 0; k < PORT_PEND_TAGS; k++) begin : g_stage
+      logic tag_valid;
+
+      // The stage registers have no reset, so their fields are masked while a stage is empty
+      assign tag_valid = stage_valid[DIR_WR][k] && (stage_addr[DIR_WR][k].pc == PC_W'(c));
       assign port_wr_pend_tag[c][k] = '{
-              valid: stage_valid[DIR_WR][k] && (stage_addr[DIR_WR][k].pc == PC_W'(c)),
-              bank: stage_addr[DIR_WR][k].bank,
-              row: stage_addr[DIR_WR][k].row
+              valid: tag_valid,
+              bank: tag_valid ? stage_addr[DIR_WR][k].bank : '0,
+              row: tag_valid ? stage_addr[DIR_WR][k].row : '0
           };
     end
   end

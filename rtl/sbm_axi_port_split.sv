@@ -475,6 +475,8 @@ module sbm_axi_port_split
   end
 
   // PENDING-PAGE TAGS
+  logic [NUM_PC-1:0] new_tag_valid;
+
   // Slot 0 names the rest of the burst, slots 1 and 2 the two held beats. A held beat is tagged
   // until its grant. The insert lane that it moves to is written into the queue at the end of the
   // next cycle, so it carries no tag.
@@ -485,10 +487,13 @@ module sbm_axi_port_split
             bank: old_addr_q[c].bank,
             row: old_addr_q[c].row
         };
+
+    // The address map register has no reset, so its fields are masked while the place is empty
+    assign new_tag_valid[c] = new_q[c].valid && !new_q[c].slverr && !map_decerr[c];
     assign split_pend_tag[c][2] = '{
-            valid: new_q[c].valid && !new_q[c].slverr && !map_decerr[c],
-            bank: map_dram_addr[c].bank,
-            row: map_dram_addr[c].row
+            valid: new_tag_valid[c],
+            bank: new_tag_valid[c] ? map_dram_addr[c].bank : '0,
+            row: new_tag_valid[c] ? map_dram_addr[c].row : '0
         };
     for (genvar k = 3; k < PORT_PEND_TAGS; k++) begin : g_spare
       assign split_pend_tag[c][k] = '0;
