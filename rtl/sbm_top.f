@@ -11,6 +11,7 @@ rtl/sbm_ecc_decode.sv
 rtl/sbm_ecc_wrdata.sv
 rtl/sbm_dfi_mux.sv
 rtl/sbm_addr_map.sv
+rtl/sbm_axi_port_split.sv
 rtl/sbm_axi_port_read.sv
 rtl/sbm_axi_port.sv
 rtl/sbm_port_arb.sv
