@@ -15,7 +15,8 @@ set_const() {
 }
 
 # check NAME MODEL FIX SIZES EXPECTED
-#   FIX is a constant set to false for this run, or "-" for the model as written.
+#   FIX is a comma-separated list of constants set to false for this run, or "-" for the model as
+#   written.
 #   SIZES is a list of CONSTANT=VALUE that shrink the model for this run, or "-".
 #   EXPECTED is "ok" or a line of the error the run must report.
 # Every run has one verifier thread, so the search is breadth first and a trace is a shortest one.
@@ -29,7 +30,9 @@ check() {
     cp "$here/$model" "$src"
     ok=1
     if [ "$fix" != "-" ]; then
-        set_const "$src" "$fix" false || ok=0
+        for one in $(echo "$fix" | tr , ' '); do
+            set_const "$src" "$one" false || ok=0
+        done
     fi
     if [ "$sizes" != "-" ]; then
         for size in $sizes; do
@@ -78,6 +81,29 @@ check pipe_fwd_count ordering_pipe.m FIX_FWD_COUNT "READS=2 WRITES=2" \
 check pipe_same_cycle_tag ordering_pipe.m FIX_SAME_CYCLE_TAG - "deadlock"
 check pipe_older_read ordering_pipe.m FIX_OLDER_READ "READS=2 WRITES=2" \
     "reads of one block observed writes going backwards"
+
+check rmw rmw_msg.m - - ok
+check rmw_two_blocks rmw_msg.m - "NUM_BLOCKS=2" ok
+check rmw_three_reads rmw_msg.m - "READS=3" ok
+check rmw_three_writes rmw_msg.m - "READS=1 WRITES=3" ok
+check rmw_limit rmw_msg.m - "LIMITS=1" ok
+check rmw_stream rmw_msg.m - "LIMITS=1 STREAM=true" ok
+check rmw_no_reserve rmw_msg.m FIX_RQ_RESERVE "READS=3 WRITES=1" ok
+check rmw_scrub_complete rmw_msg.m FIX_COMPLETE_WAW "NO_STROBE=false" \
+    "read returned data older than a write visible to it"
+check rmw_no_strobe_complete rmw_msg.m FIX_COMPLETE_WAW - \
+    "read returned data older than a write visible to it"
+check rmw_waw_wait rmw_msg.m FIX_WAW_WAIT - \
+    "writes to one block reached the DRAM out of queue order"
+check rmw_older_only rmw_msg.m FIX_RMW_OLDER_ONLY - "deadlock"
+check rmw_poison rmw_msg.m FIX_POISON - \
+    'invariant "no DRAM word holds stale or corrupt data under check bits that decode clean" failed'
+check rmw_batch_issuable rmw_msg.m FIX_BATCH_ISSUABLE - "deadlock"
+check rmw_batch rmw_msg.m FIX_RMW_BATCH "STREAM=true" "deadlock"
+check rmw_scrub_trigger rmw_msg.m FIX_SCRUB_TRIGGER "STREAM=true" "deadlock"
+check rmw_any_write rmw_msg.m FIX_ANY_WRITE "STREAM=true" "deadlock"
+check rmw_read_first rmw_msg.m FIX_RMW_READ_FIRST "LIMITS=1" "deadlock"
+check rmw_rq_reserve rmw_msg.m FIX_RQ_RESERVE,FIX_RMW_READ_FIRST "READS=3 WRITES=1" "deadlock"
 
 echo "model: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
