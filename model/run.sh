@@ -105,5 +105,14 @@ check rmw_any_write rmw_msg.m FIX_ANY_WRITE "STREAM=true" "deadlock"
 check rmw_read_first rmw_msg.m FIX_RMW_READ_FIRST "LIMITS=1" "deadlock"
 check rmw_rq_reserve rmw_msg.m FIX_RQ_RESERVE,FIX_RMW_READ_FIRST "READS=3 WRITES=1" "deadlock"
 
+check rmw_pipe rmw_pipe.m - - ok
+check rmw_pipe_two_blocks rmw_pipe.m - "NUM_BLOCKS=2 WRITES=4" ok
+check rmw_pipe_lane_raw rmw_pipe.m FIX_LANE_RAW - "a merged write put back stale data"
+check rmw_pipe_lane_waw rmw_pipe.m FIX_LANE_WAW - \
+    "writes to one block reached the DRAM out of queue order"
+check rmw_pipe_rmw_tag rmw_pipe.m FIX_RMW_TAG - "deadlock"
+check rmw_pipe_waw_tag rmw_pipe.m FIX_WAW_TAG - "deadlock"
+check rmw_pipe_age rmw_pipe.m FIX_RMW_AGE - "deadlock"
+
 echo "model: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
