@@ -576,6 +576,10 @@ Accesses arriving in the same cycle        Free, within the rules above (two por
 Two reads, same port and ID                The later read sees at least what the earlier saw
 Two reads, other cases                     Free, each a prefix of the single write order
 Partial write then read                    As any write: merged by byte, read sees a prefix
+Partial write, ECC on                      As any write, merged onto every write to the block that precedes it
+Write with no strobes                      Takes its place in the write order and changes no byte
+Scrub meeting writes to its block          Invisible at the ports, and no write is lost
+Read of an uncorrectable word              SLVERR beat whose data these rules do not constrain
 =========================================  ===========================================================================
 
 How the rules are met
@@ -600,6 +604,62 @@ freedom and remove none.
   no forwarded read without one, at any programmed RL.
 - A write-buffer slot is reused only after its data has gone to the DFI and every read forwarded from
   it has taken its data.
+
+Ordering with ECC on
+~~~~~~~~~~~~~~~~~~~~
+
+With ECC on the rules above hold unchanged at the ports. A write with no strobes keeps its place in
+the block's write order and changes no byte, and a scrub is invisible at the ports. A read beat that
+meets an uncorrectable error returns SLVERR (see SEC-DED), and the rules above do not constrain its
+data. The points below say how the queues keep the rules when partial writes are merged by
+read-modify-write (RMW) and when the scrub engine writes the DRAM. The RMW buffer has 8 entries per
+pseudo-channel.
+
+- A partial write (a mask that is not all ones, but not empty) and every scrub write take an RMW
+  buffer entry when they enter the write queue, and each owes one RMW read. A write with no strobes
+  takes none and owes none. A partial write waits at its port, and a due scrub waits in the scrub
+  engine, until an entry is free. The entry is freed when the write's data has gone to the DFI, or
+  when the write completes without a DRAM access.
+- The RMW read enters the read queue in its write's insert cycle or in the next cycle on the first
+  read insert lane, always ahead of every host read inserted later. Every read that can wait on the
+  write is therefore younger than its RMW read.
+- The read queue holds at most 64 - 8 = 56 host reads, so an RMW read always finds a free entry and
+  never stalls.
+- The RMW read of write W sees exactly the writes to the block that are older than W. Its RAW
+  lookup takes the youngest unissued write to the block that is older than W, including the write on
+  insert lane 0 of W's own cycle when W is on lane 1. It never matches W or a younger write. In the
+  next cycle W and the lane 1 write of W's cycle are already queued, so the lookup then stops at
+  W's own entry. A full-mask match forwards that write's data into the RMW buffer entry, with the
+  write-buffer slot's pending-forward count raised as for a host forward. Any other match makes the
+  RMW read wait until that write issues or completes. No match sends it to the DRAM.
+- A write whose block has an older unissued write (the lane 0 write of its own cycle included)
+  records the youngest one as its WAW wait and is not issuable until that write issues or completes.
+  Writes to one block therefore reach the DRAM in queue order even when an older write still waits
+  for its old data.
+- The tag broadcast of a write issued in cycle t releases the RAW and WAW waits on it at the end of
+  t, and is also compared with the match of every RMW read and every write inserted in t, so neither
+  waits for a write that has already gone.
+- A full-mask write is issuable with its WAW wait clear. A partial write also needs its old data in
+  the RMW buffer. It merges its new bytes with the old data and writes the whole block, and a word
+  read with an uncorrectable error that its mask does not fully cover is written poisoned (see
+  SEC-DED).
+- A scrub write, once its old data is in, decides on the data as decoded (forwarded data count as
+  clean). With a correctable error in any word it is issuable and writes the corrected block back,
+  poisoning any word that was uncorrectable. Otherwise it completes without a DRAM access, clean or
+  with an uncorrectable error left in place for software to see.
+- A write with no strobes, and a scrub that completes, complete only once their WAW wait is clear.
+  A completion releases every RAW and WAW wait on the write, as an issue does. It takes no data-bus
+  slot, so it can take place in a batch of either direction.
+- A host read looks up the write queue as with ECC off. It forwards only from a youngest match that
+  had a full mask when it entered the queue, and waits for any other youngest match (partial, no
+  strobes or scrub) to issue or complete. Forwarded data skips the decoder. An older unissued read
+  of the block that stops a forward may be a host read or an RMW read.
+
+A host read thus sees every write that entered the write queue before it, merged by byte, whether
+that write is issued or waits for its old data. An RMW read and a scrub see the writes older than
+their own write and none younger, because every younger write to the block waits for them. A scrub
+never writes stale data back, and a word once uncorrectable reads as uncorrectable until a write
+covers it whole.
 
 Ordering models
 ~~~~~~~~~~~~~~~
