@@ -822,6 +822,27 @@ guarantees reads a turn. The read guard also holds for the first read batch afte
 The turnaround between batches follows tRTW (read to write) and tWTR_S or tWTR_L (write to read)
 from the DRAM rules.
 
+With ECC on a queued write may wait for its old data or for an older write to its block (see
+Ordering with ECC on). We call a write issuable when it waits for neither. Batching then follows
+these rules, in addition to those above:
+
+- The write queue level counts every queued write, issuable or not.
+- A write batch of any trigger starts only when a write is issuable, and ends when none is.
+- The RAW trigger holds when a queued read, host or RMW, waits on a write and any write is
+  issuable. The awaited write itself need not be issuable, because it may wait for an older write
+  to its block that is. The RAW batch ends when no queued read waits on a write.
+- A fourth trigger, RMW, is checked after the idle trigger. It holds when a partial write waits at a
+  port for an RMW buffer entry, or a due scrub waits for one, and a write is issuable. The RMW
+  batch ends when nothing waits for an entry.
+- A write that completes without a DRAM access (no strobes, or a scrub that writes nothing back)
+  needs no batch. Completions and forwarded reads go in batches of either direction.
+
+Without the RMW trigger, issuable partial writes that hold every RMW buffer entry below the high
+watermark would never be issued under an endless stream of eligible reads, and the next partial
+write, with every read that waits on it, would wait forever. With ECC off every queued write is
+issuable except one behind an older write to its block, so these rules give the batches of release
+1.0.
+
 Forward buffer
 ~~~~~~~~~~~~~~
 
