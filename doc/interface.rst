@@ -693,6 +693,59 @@ entries per queue and one insert lane. A run of either takes at most three reads
 never both at once. Watermarks, the page policy, refresh, error responses, the second insert lane
 and the second column pick are left out of both, and are covered by the top-level tests.
 
+The rules with ECC on were checked by two more models before the RMW RTL was written. The RMW
+message model follows one bank with ECC on: partial writes, writes with no strobes and scrub
+writes, their RMW reads, the RMW buffer and the read-queue reservation, bit errors, batching with
+the RMW trigger, and the bypass limit, which it lets reach any queued entry at any time. A run may
+add an endless stream of eligible reads to another bank. The RMW pipeline model follows the write
+queue cycle by cycle, with two write insert lanes, RMW reads entering in their write's cycle or the
+next, and writes issued in the cycle of those lookups. Each fix below is part of this
+specification, and the model finds the failing case again when the fix is taken out. The tests are
+built with the RMW RTL and do not exist yet.
+
+=============================================  ===========================================  ==============================
+Failing case without the fix                   Fix                                          Test
+=============================================  ===========================================  ==============================
+A clean scrub or a no-strobe write completes   Completion waits for the write's own WAW     ``ecc_scrub_behind_full_write``,
+while an older write to its block is queued,   wait                                         ``ecc_no_strobe_between``
+and a read waiting on it returns older data
+A full write issues before an older partial    Explicit WAW wait, set at insert             ``ecc_waw_partial_full``
+write that waits for its old data
+An RMW read matches its own write, which       RMW lookup matches only older writes         ``ecc_partial_same_block``
+waits for it (deadlock)
+An uncovered word read uncorrectable is        Poisoned check bits (see SEC-DED)            ``ecc_poison_word``
+written with clean check bits
+A RAW batch starts for a write whose RMW read  A write batch starts and runs only while a   ``ecc_raw_batch_unissuable``
+needs a read batch (deadlock)                  write is issuable
+A RAW batch waits for the awaited write, held  The RAW trigger takes any issuable write     ``ecc_raw_waw_chain``
+by an older issuable write to its block,
+under a read stream (deadlock)
+Issuable partial writes hold every RMW entry   RMW trigger                                  ``ecc_rmw_entries_held``
+under a read stream (deadlock)
+A due scrub waits for an RMW entry that        The RMW trigger counts a due scrub           ``ecc_scrub_rmw_starved``
+issuable writes hold (deadlock)
+A bypass-limited host read waits on a write    The RMW read enters ahead of later host      ``ecc_bypass_limit_partial``
+whose RMW read is younger (deadlock)           reads
+Host reads fill the read queue and wait on a   Read-queue reservation                       ``ecc_rmw_read_queue_full``
+write whose RMW read cannot enter (deadlock)
+The RMW read of a lane 1 write misses the      Lookup includes the lane 0 write of the      ``ecc_partial_same_block``
+lane 0 write of its cycle and merges over it   cycle
+A lane 1 write overtakes the lane 0 write to   WAW lookup includes the lane 0 write         ``ecc_waw_partial_full``
+its block of its cycle
+An RMW read or a write inserted in the cycle   The tag broadcast of a cycle also releases   ``ecc_rmw_write_issue_same_cycle``
+its match issues waits forever (deadlock)      the RMW read and WAW wait inserted in it
+An RMW read a cycle late matches its own or a  The late lookup stops at the write's own     ``ecc_partial_same_block``
+younger write (deadlock)                       entry
+=============================================  ===========================================  ==============================
+
+The RMW message model has one bank, blocks of two words, queues of three entries and one RMW
+buffer entry, and takes at most three reads, three writes, one scrub and one bit error per run. The
+RMW pipeline model leaves out host reads, batching and errors, and takes at most four writes. Both
+leave out refresh, self-refresh, bank timing and the code itself, which the top-level tests cover.
+The read-queue reservation is not needed to avoid the deadlock above once the RMW read enters ahead
+of later host reads, but it is kept so that an RMW read never stalls, and the models check that it
+never finds the queue full.
+
 Page policy
 -----------
 
