@@ -1444,3 +1444,46 @@ Self-refresh entry follows the same reasoning with no new inserts: at most 64 re
 pseudo-channel cost 128 x 74 = 9,472 CK, batch turnarounds at most 168 CK, refreshes at most
 4 x 324 = 1,296 CK, and the final close and read data at most 80 CK, so SRE is placed within 2,754
 cycles of the SR_REQ write plus a few pipeline cycles. The harness checks 3,000 cycles.
+
+With ECC on
+~~~~~~~~~~~
+
+With ECC_CTRL.EN set, partial writes and scrub writes add RMW reads, and a write batch can end
+before the write that r waits on has issued. The bound is derived again from the steps above, with
+the same assumptions, any SCRUB_INTERVAL, and the 8 RMW buffer entries of a pseudo-channel.
+
+- Step 2 gains the RMW reads older than r. An RMW read enters ahead of every host read inserted
+  after it, so the RMW reads older than r are those of the writes that hold an RMW buffer entry
+  when r enters, at most 8. Younger RMW reads, scrub reads included, pass r only as hits, which the
+  8 bypasses of step 2 already count. With r, 144 reads.
+- Step 3 serves 144 reads, which meet at most 9 write batches, and the write W that r waits on still
+  sits behind at most 63 older writes (2 batches). A batch can also end because no write is
+  issuable while W is still queued. Every write ahead of W that is not issuable then waits for its
+  old data, directly or through its WAW wait, and holds an RMW buffer entry, so at most 8 writes
+  (W included) can end a batch this way. The next read batch serves the RMW read that is missing
+  unless it first serves 16 reads, which step 2 counts. Each such write adds at most one batch,
+  so 19 write batches.
+- Step 4 covers the longer window in the same way.
+- Step 7 gains one cycle for the decoder in the read return.
+
+Scrub writes are RMW writes, so they are counted among the 8 buffer entries and the writes of each
+batch, and completions take no data-bus time. With S, the batch cost and the refresh cost of steps
+1, 3 and 4 as revised for the hold (109, 3,530 and 359 CK):
+
+============================================  ==========
+Term                                          CK
+============================================  ==========
+144 reads x 109                               15,696
+19 write batches x 3,530                      67,070
+18 refreshes x 359 (W = 89,228 CK, 16 + 2)    6,462
+Steps 2 to 4                                  89,228
+============================================  ==========
+
+Steps 2 to 4 take 89,228 CK, which is 22,307 cycles. With 40 cycles before the queue, 4 for a
+power-down exit and 49 after the pick, the bound with ECC on is 22,400 cycles (62.2 us). No test
+checks it yet, because the RMW RTL is not written.
+
+Self-refresh entry with ECC on drains the same 64 reads and 64 writes per pseudo-channel, because
+the RMW reads of the queued writes are among the queued reads, and scrub pauses once SR_REQ is
+seen. The 8 RMW writes can add 8 turnarounds of at most 42 CK, so SRE follows 84 cycles later than
+with ECC off at most.
