@@ -233,6 +233,142 @@ cycle after its ACT). ``batch_read_turn`` (C2) passes since the test counts only
 specification guarantees to be queued. The synthesis runs named for R9 and R10 show that the pick
 and the RAW lookup are no longer the worst paths, but the full design does not meet 360 MHz yet.
 
+Review of SEC-DED, read-modify-write and patrol scrub
+-----------------------------------------------------
+
+One reviewer read the requirements and the plan with SEC-DED, read-modify-write (RMW) and patrol
+scrub, and reported E1 to E5. The two RMW models of ``make model`` were then written and run before
+any RMW RTL, and M1 to M11 are their counterexamples, each found again by a run with its fix
+switched off (section Ordering models of the specification). M1 and M2 changed the plan, and the
+others show why a rule already in it is needed. The tests named below are built with the RMW RTL and
+do not exist yet, so only the model runs cover these findings today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A full write F to block X is queued. A scrub S of X forwards its old data from F, finds it
+       clean and completes. A host read H that waited only on S issues before F and returns the
+       data from before F, and a younger partial write merges stale bytes over F. A write with no
+       strobes between F and H does the same.
+     - Ordering violation, silent corruption
+     - A write that completes without a DRAM write (clean or UE scrub, no strobes) completes only
+       once its own WAW wait is clear.
+     - ``ecc_scrub_behind_full_write``, ``ecc_no_strobe_between`` (not yet built),
+       ``rmw_scrub_complete``, ``rmw_no_strobe_complete`` (``make model``)
+   * - E2
+     - Issuable partial writes hold every RMW buffer entry below the high watermark while reads
+       stream on the other ports, so no write batch starts and the next partial write, and every
+       read that waits on it, wait forever. Also a RAW batch that starts for a write whose RMW
+       read has not run waits for it forever, because reads need a read batch.
+     - Hang
+     - Every queued write counts in the watermark level. A write batch starts only with an
+       issuable write and ends when none is. An RMW batch starts after the minimum read batch
+       when a partial write waits for an RMW entry and a write is issuable.
+     - ``ecc_rmw_entries_held``, ``ecc_raw_batch_unissuable`` (not yet built), ``rmw_batch``,
+       ``rmw_batch_issuable`` (``make model``)
+   * - E3
+     - Host read H waits on partial write W, and hits to another row take H to the bypass limit.
+       W's RMW read entered after H, so the bank, served oldest first, waits for H, H for W and
+       W for its RMW read.
+     - Deadlock
+     - The RMW read enters in its write's cycle, or in the next on the first read lane ahead of
+       host reads, so every read that can wait on W is younger than it.
+     - ``ecc_bypass_limit_partial`` (not yet built), ``rmw_read_first`` (``make model``)
+   * - E4
+     - Fixed poison check bits equal the columns of two data bits of some word, which then decodes
+       clean, or as a CE that a scrub writes back with valid check bits.
+     - Silent corruption
+     - Poisoned check bits are the encoding of the merged data XOR a fixed weight-2 pattern, so
+       every read of the word sees an even-weight syndrome and reports a UE.
+     - ``ecc_poison_word`` (not yet built). The models do not cover it, because they abstract the
+       code.
+   * - E5
+     - With the auto-start input high, initialization starts at reset release, so every write of
+       ECC_CTRL.EN gets PSLVERR and ECC can never be enabled.
+     - Feature unusable
+     - EN resets from a static top input sampled in reset, and only EN is locked.
+     - ``ecc_enable_input`` (not yet built)
+   * - M1
+     - Full write F and partial write P to block X are queued, P's WAW wait names F, and host
+       reads of X wait on P. Reads stream on the other ports. The RAW trigger of the plan needs P
+       itself to be issuable, and F, which is, is waited on by no read, so no write batch starts.
+     - Hang
+     - The RAW trigger holds when a read waits on a write and any write is issuable.
+     - ``ecc_raw_waw_chain`` (not yet built), ``rmw_any_write`` (``make model``)
+   * - M2
+     - A scrub is due and waits for an RMW entry that issuable partial writes hold below the high
+       watermark, under a read stream. The RMW trigger of the plan counts only partial writes
+       waiting at a port, so the scrub engine stops for good.
+     - Hang of the scrub
+     - The RMW trigger also holds when a due scrub waits for an RMW entry.
+     - ``ecc_scrub_rmw_starved`` (not yet built), ``rmw_scrub_trigger`` (``make model``)
+   * - M3
+     - Partial write P to X waits for its old data, and a younger full write to X, which is
+       issuable, is picked oldest first among the issuable writes and reaches the DRAM before P.
+     - Ordering violation
+     - Explicit WAW wait, set at insert and cleared by the issue or completion of the older write.
+     - ``ecc_waw_partial_full`` (not yet built), ``rmw_waw_wait`` (``make model``)
+   * - M4
+     - The RMW read of partial write P matches P itself as the youngest write to X, and P waits
+       for its RMW read.
+     - Deadlock
+     - The RMW lookup matches only writes older than its own.
+     - ``ecc_partial_same_block`` (not yet built), ``rmw_older_only`` (``make model``)
+   * - M5
+     - An RMW read returns a UE in a word that the partial write does not cover, and the merged
+       word is written with check bits that decode clean.
+     - Silent corruption
+     - The word is written poisoned (E4).
+     - ``ecc_poison_word`` (not yet built), ``rmw_poison`` (``make model``)
+   * - M6
+     - Partial write P is inserted with its RMW read owed, and host reads of X fill the read queue
+       ahead of that read and wait on P.
+     - Deadlock
+     - The RMW read enters ahead of later host reads (E3), and host reads leave one read-queue
+       entry per RMW buffer entry free. Either rule alone avoids the deadlock in the model, and
+       the second keeps the RMW read from ever stalling.
+     - ``ecc_rmw_read_queue_full`` (not yet built), ``rmw_rq_reserve``, ``rmw_no_reserve``
+       (``make model``)
+   * - M7
+     - In one cycle full write F to X takes insert lane 0 and partial write P to X lane 1. P's RMW
+       read in that cycle looks only at the registered queue, reads X from the DRAM and merges
+       data from before F over F.
+     - Silent corruption
+     - The RMW lookup of a lane 1 write includes the lane 0 write of its cycle.
+     - ``ecc_partial_same_block`` (not yet built), ``rmw_pipe_lane_raw`` (``make model``)
+   * - M8
+     - Two full writes to X enter on both lanes of one cycle. The lane 1 write records no WAW wait
+       and is picked first.
+     - Ordering violation
+     - The WAW lookup of a lane 1 write includes the lane 0 write of its cycle.
+     - ``ecc_waw_partial_full`` (not yet built), ``rmw_pipe_lane_waw`` (``make model``)
+   * - M9
+     - The RMW read of P enters in the cycle its matching partial write issues. It records the
+       write's tag, but the broadcast of that cycle reaches only entries already queued.
+     - Deadlock
+     - The tag broadcast of a cycle is also compared with the match of every RMW read inserted
+       in it.
+     - ``ecc_rmw_write_issue_same_cycle`` (not yet built), ``rmw_pipe_rmw_tag`` (``make model``)
+   * - M10
+     - A write to X enters in the cycle the older write to X issues and records it as its WAW
+       wait, which the broadcast of that cycle does not clear.
+     - Deadlock
+     - The tag broadcast of a cycle also clears a WAW wait found in that cycle.
+     - ``ecc_rmw_write_issue_same_cycle`` (not yet built), ``rmw_pipe_waw_tag`` (``make model``)
+   * - M11
+     - Partial writes P1 and P2 to X enter on both lanes and their RMW reads enter a cycle later,
+       when both writes are queued. P1's read matches P2 and P2's read matches P2 itself.
+     - Deadlock
+     - A late RMW lookup stops at its own write's entry.
+     - ``ecc_partial_same_block`` (not yet built), ``rmw_pipe_age`` (``make model``)
+
 Test plan
 ---------
 
