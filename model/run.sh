@@ -89,6 +89,7 @@ check rmw_three_writes rmw_msg.m - "READS=1 WRITES=3" ok
 check rmw_limit rmw_msg.m - "LIMITS=1" ok
 check rmw_stream rmw_msg.m - "LIMITS=1 STREAM=true" ok
 check rmw_no_reserve rmw_msg.m FIX_RQ_RESERVE "READS=3 WRITES=1" ok
+check rmw_no_read_first rmw_msg.m FIX_RMW_READ_FIRST "READS=3 WRITES=1" ok
 check rmw_scrub_complete rmw_msg.m FIX_COMPLETE_WAW "NO_STROBE=false" \
     "read returned data older than a write visible to it"
 check rmw_no_strobe_complete rmw_msg.m FIX_COMPLETE_WAW - \
