@@ -89,7 +89,7 @@ var
   mem: array[block_t] of data_t;
   truth: array[block_t] of value_t;    -- data of the writes that reached the DRAM, in queue order
   newest: array[block_t] of value_t;   -- newest write per word to enter the write queue
-  seen: array[block_t] of value_t;     -- last data the host read of a block, one port and ID
+  seen: array[block_t] of value_t;     -- last data returned per block to the one host port and ID
   dir: dir_t;
   trigger: trigger_t;
   read_count: 0..MIN_READ_BATCH;
