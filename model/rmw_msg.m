@@ -27,6 +27,7 @@ const
   FIX_BATCH_ISSUABLE: true;  -- a write batch starts and runs only while a write is issuable
   FIX_ANY_WRITE: true;       -- a RAW or RMW batch may start with any issuable write
   FIX_POISON: true;          -- an uncovered word read with a UE is written back poisoned
+  FIX_COMPLETE_ANY_DIR: true; -- a completion without a DRAM access needs no write batch
 
 type
   block_t: scalarset(NUM_BLOCKS);
@@ -709,7 +710,7 @@ endruleset;
 
 ruleset k: widx_t do
   rule "write complete"
-    can_complete(k)
+    can_complete(k) & (FIX_COMPLETE_ANY_DIR | (dir = DIR_WRITE & !end_due()))
   ==>
   begin
     release(wq[k].seq);
