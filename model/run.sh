@@ -90,6 +90,10 @@ check rmw_limit rmw_msg.m - "LIMITS=1" ok
 check rmw_stream rmw_msg.m - "LIMITS=1 STREAM=true" ok
 check rmw_no_reserve rmw_msg.m FIX_RQ_RESERVE "READS=3 WRITES=1" ok
 check rmw_no_read_first rmw_msg.m FIX_RMW_READ_FIRST "READS=3 WRITES=1" ok
+check rmw_two_entries rmw_msg.m - "RMW_ENTRIES=2 WRITES=3 STREAM=true" ok
+check rmw_two_scrubs rmw_msg.m - "SCRUBS=2 ERRORS=2" ok
+check rmw_batch_sizes rmw_msg.m - "WQ_HIGH=2 MIN_READ_BATCH=2 MAX_WRITE_BATCH=1 STREAM=true LIMITS=1" ok
+check rmw_two_reads_three_writes rmw_msg.m - "WRITES=3" ok
 check rmw_scrub_complete rmw_msg.m FIX_COMPLETE_WAW "NO_STROBE=false" \
     "read returned data older than a write visible to it"
 check rmw_no_strobe_complete rmw_msg.m FIX_COMPLETE_WAW - \
@@ -99,6 +103,7 @@ check rmw_waw_wait rmw_msg.m FIX_WAW_WAIT - \
 check rmw_older_only rmw_msg.m FIX_RMW_OLDER_ONLY - "deadlock"
 check rmw_poison rmw_msg.m FIX_POISON - \
     'invariant "no DRAM word holds stale or corrupt data under check bits that decode clean" failed'
+check rmw_complete_dir rmw_msg.m FIX_COMPLETE_ANY_DIR - "deadlock"
 check rmw_batch_issuable rmw_msg.m FIX_BATCH_ISSUABLE - "deadlock"
 check rmw_batch rmw_msg.m FIX_RMW_BATCH "STREAM=true" "deadlock"
 check rmw_scrub_trigger rmw_msg.m FIX_SCRUB_TRIGGER "STREAM=true" "deadlock"
