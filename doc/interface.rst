@@ -649,7 +649,8 @@ pseudo-channel.
   with an uncorrectable error left in place for software to see.
 - A write with no strobes, and a scrub that completes, complete only once their WAW wait is clear.
   A completion releases every RAW and WAW wait on the write, as an issue does. It takes no data-bus
-  slot, so it can take place in a batch of either direction.
+  slot and needs no write batch, so it can take place in a batch of either direction. A write batch
+  could not be relied on, because no issuable write may be queued to start one.
 - A host read looks up the write queue as with ECC off. It forwards only from a youngest match that
   had a full mask when it entered the queue, and waits for any other youngest match (partial, no
   strobes or scrub) to issue or complete. Forwarded data skips the decoder. An older unissued read
@@ -715,6 +716,9 @@ An RMW read matches its own write, which       RMW lookup matches only older wri
 waits for it (deadlock)
 An uncovered word read uncorrectable is        Poisoned check bits (see SEC-DED)            ``ecc_poison_word``
 written with clean check bits
+A scrub that completes without a write and     A completion needs no write batch            ``ecc_scrub_ue_read_waits``
+that reads wait on waits for a write batch
+that no issuable write starts (deadlock)
 A RAW batch starts for a write whose RMW read  A write batch starts and runs only while a   ``ecc_raw_batch_unissuable``
 needs a read batch (deadlock)                  write is issuable
 A RAW batch waits for the awaited write, held  The RAW trigger takes any issuable write     ``ecc_raw_waw_chain``
@@ -738,8 +742,9 @@ An RMW read a cycle late matches its own or a  The late lookup stops at the writ
 younger write (deadlock)                       entry
 =============================================  ===========================================  ==============================
 
-The RMW message model has one bank, blocks of two words, queues of three entries and one RMW
-buffer entry, and takes at most three reads, three writes, one scrub and one bit error per run. The
+The RMW message model has one bank, blocks of two words, queues of three entries and one or two RMW
+buffer entries, and takes at most three reads, three writes, two scrubs and two bit errors per run,
+never all at once. The
 RMW pipeline model leaves out host reads, batching and errors, and takes at most four writes. Both
 leave out refresh, self-refresh, bank timing and the code itself, which the top-level tests cover.
 The read-queue reservation is not needed to avoid the deadlock above once the RMW read enters ahead
