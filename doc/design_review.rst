@@ -238,9 +238,9 @@ Review of SEC-DED, read-modify-write and patrol scrub
 
 One reviewer read the requirements and the plan with SEC-DED, read-modify-write (RMW) and patrol
 scrub, and reported E1 to E5. The two RMW models of ``make model`` were then written and run before
-any RMW RTL, and M1 to M11 are their counterexamples, each found again by a run with its fix
-switched off (section Ordering models of the specification). M1 and M2 changed the plan, and the
-others show why a rule already in it is needed. The tests named below are built with the RMW RTL and
+any RMW RTL, and M1 to M12 are their counterexamples, each found again by a run with its fix
+switched off (section Ordering models of the specification). M1, M2 and M12 changed the plan, and M9
+and M10 made a rule of it exact. The others show why a rule already in it is needed. The tests named below are built with the RMW RTL and
 do not exist yet, so only the model runs cover these findings today.
 
 .. list-table::
@@ -368,6 +368,13 @@ do not exist yet, so only the model runs cover these findings today.
      - Deadlock
      - A late RMW lookup stops at its own write's entry.
      - ``ecc_partial_same_block`` (not yet built), ``rmw_pipe_age`` (``make model``)
+   * - M12
+     - Scrub S of X reads an uncorrectable word and will complete without a write, and host reads
+       of X wait on S. If a completion needed a write batch, none would start, because no queued
+       write is issuable.
+     - Deadlock
+     - A completion takes no data-bus slot and needs no batch, so it goes in either direction.
+     - ``ecc_scrub_ue_read_waits`` (not yet built), ``rmw_complete_dir`` (``make model``)
 
 Test plan
 ---------
