@@ -897,9 +897,9 @@ these rules, in addition to those above:
 
 Without the RMW trigger, issuable partial writes that hold every RMW buffer entry below the high
 watermark would never be issued under an endless stream of eligible reads, and the next partial
-write, with every read that waits on it, would wait forever. With ECC off every queued write is
-issuable except one behind an older write to its block, so these rules give the batches of release
-1.0.
+write, with every read that waits on it, would wait forever. With ECC off a write waits only for an
+older write to its block, so the oldest queued write is always issuable and these rules give the
+batches of release 1.0.
 
 Forward buffer
 ~~~~~~~~~~~~~~
