@@ -597,6 +597,10 @@ Accesses arriving in the same cycle        Free, within the rules above (two por
 Two reads, same port and ID                The later read sees at least what the earlier saw
 Two reads, other cases                     Free, each a prefix of the single write order
 Partial write then read                    As any write: merged by byte, read sees a prefix
+Partial write, ECC on                      As any write, merged onto every write to the block that precedes it
+Write with no strobes                      Takes its place in the write order and changes no byte
+Scrub meeting writes to its block          Invisible at the ports, and no write is lost
+Read of an uncorrectable word              SLVERR beat whose data these rules do not constrain
 =========================================  ===========================================================================
 
 How the rules are met
@@ -621,6 +625,63 @@ freedom and remove none.
   no forwarded read without one, at any programmed RL.
 - A write-buffer slot is reused only after its data has gone to the DFI and every read forwarded from
   it has taken its data.
+
+Ordering with ECC on
+~~~~~~~~~~~~~~~~~~~~
+
+With ECC on the rules above hold unchanged at the ports. A write with no strobes keeps its place in
+the block's write order and changes no byte, and a scrub is invisible at the ports. A read beat that
+meets an uncorrectable error returns SLVERR (see SEC-DED), and the rules above do not constrain its
+data. The points below say how the queues keep the rules when partial writes are merged by
+read-modify-write (RMW) and when the scrub engine writes the DRAM. The RMW buffer has 8 entries per
+pseudo-channel.
+
+- A partial write (a mask that is not all ones, but not empty) and every scrub write take an RMW
+  buffer entry when they enter the write queue, and each owes one RMW read. A write with no strobes
+  takes none and owes none. A partial write waits at its port, and a due scrub waits in the scrub
+  engine, until an entry is free. The entry is freed when the write's data has gone to the DFI, or
+  when the write completes without a DRAM access.
+- The RMW read enters the read queue in its write's insert cycle or in the next cycle on the first
+  read insert lane, always ahead of every host read inserted later. Every read that can wait on the
+  write is therefore younger than its RMW read.
+- The read queue holds at most 64 - 8 = 56 host reads, so an RMW read always finds a free entry and
+  never stalls.
+- The RMW read of write W sees exactly the writes to the block that are older than W. Its RAW
+  lookup takes the youngest unissued write to the block that is older than W, including the write on
+  insert lane 0 of W's own cycle when W is on lane 1. It never matches W or a younger write. In the
+  next cycle W and the lane 1 write of W's cycle are already queued, so the lookup then stops at
+  W's own entry. A full-mask match forwards that write's data into the RMW buffer entry, with the
+  write-buffer slot's pending-forward count raised as for a host forward. Any other match makes the
+  RMW read wait until that write issues or completes. No match sends it to the DRAM.
+- A write whose block has an older unissued write (the lane 0 write of its own cycle included)
+  records the youngest one as its WAW wait and is not issuable until that write issues or completes.
+  Writes to one block therefore reach the DRAM in queue order even when an older write still waits
+  for its old data.
+- The tag broadcast of a write issued in cycle t releases the RAW and WAW waits on it at the end of
+  t, and is also compared with the match of every RMW read and every write inserted in t, so neither
+  waits for a write that has already gone.
+- A full-mask write is issuable with its WAW wait clear. A partial write also needs its old data in
+  the RMW buffer. It merges its new bytes with the old data and writes the whole block, and a word
+  read with an uncorrectable error that its mask does not fully cover is written poisoned (see
+  SEC-DED).
+- A scrub write, once its old data is in, decides on the data as decoded (forwarded data count as
+  clean). With a correctable error in any word it is issuable and writes the corrected block back,
+  poisoning any word that was uncorrectable. Otherwise it completes without a DRAM access, clean or
+  with an uncorrectable error left in place for software to see.
+- A write with no strobes, and a scrub that completes, complete only once their WAW wait is clear.
+  A completion releases every RAW and WAW wait on the write, as an issue does. It takes no data-bus
+  slot and needs no write batch, so it can take place in a batch of either direction. A write batch
+  could not be relied on, because no issuable write may be queued to start one.
+- A host read looks up the write queue as with ECC off. It forwards only from a youngest match that
+  had a full mask when it entered the queue, and waits for any other youngest match (partial, no
+  strobes or scrub) to issue or complete. Forwarded data skips the decoder. An older unissued read
+  of the block that stops a forward may be a host read or an RMW read.
+
+A host read thus sees every write that entered the write queue before it, merged by byte, whether
+that write is issued or waits for its old data. An RMW read and a scrub see the writes older than
+their own write and none younger, because every younger write to the block waits for them. A scrub
+never writes stale data back, and a word once uncorrectable reads as uncorrectable until a write
+covers it whole.
 
 Ordering models
 ~~~~~~~~~~~~~~~
@@ -653,6 +714,63 @@ three entries and bursts of at most two beats. The pipeline model has one port, 
 entries per queue and one insert lane. A run of either takes at most three reads and two writes,
 never both at once. Watermarks, the page policy, refresh, error responses, the second insert lane
 and the second column pick are left out of both, and are covered by the top-level tests.
+
+The rules with ECC on were checked by two more models before the RMW RTL was written. The RMW
+message model follows one bank with ECC on: partial writes, writes with no strobes and scrub
+writes, their RMW reads, the RMW buffer and the read-queue reservation, bit errors, batching with
+the RMW trigger, and the bypass limit, which it lets reach any queued entry at any time. A run may
+add an endless stream of eligible reads to another bank. The RMW pipeline model follows the write
+queue cycle by cycle, with two write insert lanes, RMW reads entering in their write's cycle or the
+next, and writes issued in the cycle of those lookups. Each fix below is part of this
+specification, and the model finds the failing case again when the fix is taken out. The tests are
+built with the RMW RTL and do not exist yet.
+
+=============================================  ===========================================  ==============================
+Failing case without the fix                   Fix                                          Test
+=============================================  ===========================================  ==============================
+A clean scrub or a no-strobe write completes   Completion waits for the write's own WAW     ``ecc_scrub_behind_full_write``,
+while an older write to its block is queued,   wait                                         ``ecc_no_strobe_between``
+and a read waiting on it returns older data
+A full write issues before an older partial    Explicit WAW wait, set at insert             ``ecc_waw_partial_full``
+write that waits for its old data
+An RMW read matches its own write, which       RMW lookup matches only older writes         ``ecc_partial_same_block``
+waits for it (deadlock)
+An uncovered word read uncorrectable is        Poisoned check bits (see SEC-DED)            ``ecc_poison_word``
+written with clean check bits
+A scrub that completes without a write and     A completion needs no write batch            ``ecc_scrub_ue_read_waits``
+that reads wait on waits for a write batch
+that no issuable write starts (deadlock)
+A RAW batch starts for a write whose RMW read  A write batch starts and runs only while a   ``ecc_raw_batch_unissuable``
+needs a read batch (deadlock)                  write is issuable
+A RAW batch waits for the awaited write, held  The RAW trigger takes any issuable write     ``ecc_raw_waw_chain``
+by an older issuable write to its block,
+under a read stream (deadlock)
+Issuable partial writes hold every RMW entry   RMW trigger                                  ``ecc_rmw_entries_held``
+under a read stream (deadlock)
+A due scrub waits for an RMW entry that        The RMW trigger counts a due scrub           ``ecc_scrub_rmw_starved``
+issuable writes hold (deadlock)
+A bypass-limited host read waits on a write    The RMW read enters ahead of later host      ``ecc_bypass_limit_partial``
+whose RMW read is younger (deadlock)           reads
+Host reads fill the read queue and wait on a   Read-queue reservation                       ``ecc_rmw_read_queue_full``
+write whose RMW read cannot enter (deadlock)
+The RMW read of a lane 1 write misses the      Lookup includes the lane 0 write of the      ``ecc_partial_same_block``
+lane 0 write of its cycle and merges over it   cycle
+A lane 1 write overtakes the lane 0 write to   WAW lookup includes the lane 0 write         ``ecc_waw_partial_full``
+its block of its cycle
+An RMW read or a write inserted in the cycle   The tag broadcast of a cycle also releases   ``ecc_rmw_write_issue_same_cycle``
+its match issues waits forever (deadlock)      the RMW read and WAW wait inserted in it
+An RMW read a cycle late matches its own or a  The late lookup stops at the write's own     ``ecc_partial_same_block``
+younger write (deadlock)                       entry
+=============================================  ===========================================  ==============================
+
+The RMW message model has one bank, blocks of two words, queues of three entries and one or two RMW
+buffer entries, and takes at most three reads, three writes, two scrubs and two bit errors per run,
+never all at once. The
+RMW pipeline model leaves out host reads, batching and errors, and takes at most four writes. Both
+leave out refresh, self-refresh, bank timing and the code itself, which the top-level tests cover.
+The read-queue reservation is not needed to avoid the deadlock above once the RMW read enters ahead
+of later host reads, but it is kept so that an RMW read never stalls, and the models check that it
+never finds the queue full.
 
 Page policy
 -----------
@@ -860,6 +978,27 @@ guarantees reads a turn. The read guard also holds for the first read batch afte
 
 The turnaround between batches follows tRTW (read to write) and tWTR_S or tWTR_L (write to read)
 from the DRAM rules.
+
+With ECC on a queued write may wait for its old data or for an older write to its block (see
+Ordering with ECC on). We call a write issuable when it waits for neither. Batching then follows
+these rules, in addition to those above:
+
+- The write queue level counts every queued write, issuable or not.
+- A write batch of any trigger starts only when a write is issuable, and ends when none is.
+- The RAW trigger holds when a queued read, host or RMW, waits on a write and any write is
+  issuable. The awaited write itself need not be issuable, because it may wait for an older write
+  to its block that is. The RAW batch ends when no queued read waits on a write.
+- A fourth trigger, RMW, is checked after the idle trigger. It holds when a partial write waits at a
+  port for an RMW buffer entry, or a due scrub waits for one, and a write is issuable. The RMW
+  batch ends when nothing waits for an entry.
+- A write that completes without a DRAM access (no strobes, or a scrub that writes nothing back)
+  needs no batch. Completions and forwarded reads go in batches of either direction.
+
+Without the RMW trigger, issuable partial writes that hold every RMW buffer entry below the high
+watermark would never be issued under an endless stream of eligible reads, and the next partial
+write, with every read that waits on it, would wait forever. With ECC off a write waits only for an
+older write to its block, so the oldest queued write is always issuable and these rules give the
+batches of release 1.0.
 
 Forward buffer
 ~~~~~~~~~~~~~~
@@ -1672,3 +1811,46 @@ pseudo-channel cost 128 x 109 = 13,952 CK, batch turnarounds at most 168 CK, ref
 page), so SRE is placed within 3,918 cycles of the SR_REQ write plus a few pipeline cycles. Beats
 that wait at the ports during the drain still count as pending, so every page can be held. The
 harness checks 4,200 cycles.
+
+With ECC on
+~~~~~~~~~~~
+
+With ECC_CTRL.EN set, partial writes and scrub writes add RMW reads, and a write batch can end
+before the write that r waits on has issued. The bound is derived again from the steps above, with
+the same assumptions, any SCRUB_INTERVAL, and the 8 RMW buffer entries of a pseudo-channel.
+
+- Step 2 gains the RMW reads older than r. An RMW read enters ahead of every host read inserted
+  after it, so the RMW reads older than r are those of the writes that hold an RMW buffer entry
+  when r enters, at most 8. Younger RMW reads, scrub reads included, pass r only as hits, which the
+  8 bypasses of step 2 already count. With r, 144 reads.
+- Step 3 serves 144 reads, which meet at most 9 write batches, and the write W that r waits on still
+  sits behind at most 63 older writes (2 batches). A batch can also end because no write is
+  issuable while W is still queued. Every write ahead of W that is not issuable then waits for its
+  old data, directly or through its WAW wait, and holds an RMW buffer entry, so at most 8 writes
+  (W included) can end a batch this way. The next read batch serves the RMW read that is missing
+  unless it first serves 16 reads, which step 2 counts. Each such write adds at most one batch,
+  so 19 write batches.
+- Step 4 covers the longer window in the same way.
+- Step 7 gains one cycle for the decoder in the read return.
+
+Scrub writes are RMW writes, so they are counted among the 8 buffer entries and the writes of each
+batch, and completions take no data-bus time. With S, the batch cost and the refresh cost of steps
+1, 3 and 4 as revised for the hold (109, 3,530 and 359 CK):
+
+============================================  ==========
+Term                                          CK
+============================================  ==========
+144 reads x 109                               15,696
+19 write batches x 3,530                      67,070
+18 refreshes x 359 (W = 89,228 CK, 16 + 2)    6,462
+Steps 2 to 4                                  89,228
+============================================  ==========
+
+Steps 2 to 4 take 89,228 CK, which is 22,307 cycles. With 40 cycles before the queue, 4 for a
+power-down exit and 49 after the pick, the bound with ECC on is 22,400 cycles (62.2 us). No test
+checks it yet, because the RMW RTL is not written.
+
+Self-refresh entry with ECC on drains the same 64 reads and 64 writes per pseudo-channel, because
+the RMW reads of the queued writes are among the queued reads, and scrub pauses once SR_REQ is
+seen. The 8 RMW writes can add 8 turnarounds of at most 42 CK, so SRE follows 84 cycles later than
+with ECC off at most.
