@@ -1,5 +1,7 @@
 #include "dram_model.h"
 
+#include "secded.h"
+
 #include <algorithm>
 #include <cstdarg>
 #include <cstdio>
@@ -69,6 +71,32 @@ void DramModel::poke(int pc, int bank, int row, int col, const Block& data) {
   store_[key(pc, bank, row, col)] = data;
 }
 
+uint32_t DramModel::peek_check(int pc, int bank, int row, int col) const {
+  auto found = check_store_.find(key(pc, bank, row, col));
+  return found == check_store_.end() ? 0 : found->second;
+}
+
+void DramModel::poke_check(int pc, int bank, int row, int col, uint32_t checks) {
+  check_store_[key(pc, bank, row, col)] = checks;
+}
+
+void DramModel::flip(int pc, int bank, int row, int col, const Block& data_xor, uint32_t check_xor) {
+  Block data = peek(pc, bank, row, col);
+  for (int byte = 0; byte < kBlockBytes; byte++) data[size_t(byte)] ^= data_xor[size_t(byte)];
+  poke(pc, bank, row, col, data);
+  poke_check(pc, bank, row, col, peek_check(pc, bank, row, col) ^ check_xor);
+}
+
+void DramModel::expect_check_xor(int pc, uint32_t pattern) { check_xor_[pc].push_back(pattern); }
+
+void DramModel::expect_poison(int pc, int bank, int row, int col, unsigned word_mask) {
+  if (word_mask) {
+    poison_[key(pc, bank, row, col)] = word_mask;
+  } else {
+    poison_.erase(key(pc, bank, row, col));
+  }
+}
+
 bool DramModel::data_in_flight() const {
   for (const auto& channel : channel_) {
     if (!channel.writes.empty() || !channel.reads.empty()) return true;
@@ -82,6 +110,10 @@ void DramModel::reset_state() {
     for (auto& last : channel.last_activate_bank) last = kNever;
   }
   store_.clear();
+  check_store_.clear();
+  ecc_mode_ = false;
+  for (auto& patterns : check_xor_) patterns.clear();
+  poison_.clear();
   cke_ = false;
   cke_seen_ = false;
   cke_rise_ = kNever;
@@ -335,6 +367,7 @@ void DramModel::row_command(uint64_t cycle, int phase, uint8_t code, int bank, i
       } else {
         channel.busy_until = ck + t.mrd;
         channel.busy_rule = "tMRD";
+        if (bank == kEccModeRegister) ecc_mode_ = (addr >> kEccModeBit) & 1;
       }
       break;
     }
@@ -438,6 +471,7 @@ void DramModel::column_command(uint64_t cycle, int phase, uint8_t code, int bank
   pending.col = col;
   pending.write = write;
   pending.mask = 0;
+  pending.ecc = ecc_mode_;
   bool open = target.state == State::kActive;
   if (write) {
     if (open) channel.writes.push_back(pending);
@@ -446,6 +480,7 @@ void DramModel::column_command(uint64_t cycle, int phase, uint8_t code, int bank
     // ahead of it. A read of a bank that is not open still returns data so the controller keeps
     // its count of read phases.
     pending.data = open ? peek(pc, bank, target.row, col) : Block{};
+    pending.check = open ? peek_check(pc, bank, target.row, col) : 0;
     channel.reads.push_back(pending);
     if (channel.reads.size() > 64) {
       report(cycle, ck, pc, name, "outstanding reads", format("%zu reads outstanding", channel.reads.size()));
@@ -585,13 +620,26 @@ void DramModel::write_data(uint64_t cycle, const DfiOut& out) {
         report(cycle, ck, pc, "WRDATA", "WL",
                format("write to bank %d col %d at CK %lld has no data at CK %lld", expected->bank,
                       expected->col, (long long)(expected->first_ck - timing_.wl), (long long)ck));
+      } else if (expected->ecc) {
+        // In ECC mode the mask lanes carry the check bits of the phase's two words
+        for (int byte = 0; byte < kPhaseBytes; byte++) expected->data[half * kPhaseBytes + byte] = out.wrdata[pc][phase][byte];
+        expected->mask |= 0xffffu << (half * kPhaseBytes);
+        expected->check |= uint32_t(out.wrdata_mask[pc][phase]) << (16 * half);
       } else {
         for (int byte = 0; byte < kPhaseBytes; byte++) {
           expected->data[half * kPhaseBytes + byte] = out.wrdata[pc][phase][byte];
           if (!(out.wrdata_mask[pc][phase] >> byte & 1)) expected->mask |= 1u << (half * kPhaseBytes + byte);
         }
       }
-      if (half == 1) {
+      if (half == 1 && expected->ecc) {
+        check_ecc_write(cycle, *expected);
+        poke(pc, expected->bank, expected->row, expected->col, expected->data);
+        poke_check(pc, expected->bank, expected->row, expected->col, expected->check);
+        if (data_hook_) {
+          data_hook_(cycle, pc, expected->bank, expected->row, expected->col, true, expected->data,
+                     expected->mask);
+        }
+      } else if (half == 1) {
         Block stored = peek(pc, expected->bank, expected->row, expected->col);
         for (int byte = 0; byte < kBlockBytes; byte++) {
           if (expected->mask >> byte & 1) stored[byte] = expected->data[byte];
@@ -612,18 +660,58 @@ void DramModel::write_data(uint64_t cycle, const DfiOut& out) {
   }
 }
 
+// Every ECC write carries the encoding of its data. A word differs from it only by a pattern that
+// was asked for: ECC_INJECT on the next write of the pseudo-channel, or the poison pattern in a
+// word that the reference model expects poisoned.
+void DramModel::check_ecc_write(uint64_t cycle, const Pending& write) {
+  int64_t ck = write.first_ck + 1;
+  uint32_t encoded = ecc_encode_block(write.data);
+  uint32_t difference = write.check ^ encoded;
+  ecc_writes_checked_++;
+
+  auto& patterns = check_xor_[write.pc];
+  if (!patterns.empty()) {
+    uint32_t pattern = patterns.front();
+    patterns.pop_front();
+    if (difference != pattern) {
+      report(cycle, ck, write.pc, "WRDATA", "ECC inject",
+             format("bank %d row %d col %d: check bits 0x%08x, encoding 0x%08x XOR the injected 0x%08x expected",
+                    write.bank, write.row, write.col, write.check, encoded, pattern));
+    }
+    if (difference) ecc_writes_altered_++;
+    return;
+  }
+
+  auto poisoned = poison_.find(key(write.pc, write.bank, write.row, write.col));
+  unsigned poison_words = poisoned == poison_.end() ? 0 : poisoned->second;
+  for (int word = 0; word < kBlockWords; word++) {
+    uint8_t expected = poison_words >> word & 1 ? kEccPoison : 0;
+    uint8_t seen = check_byte(difference, word);
+    if (seen == expected) continue;
+    report(cycle, ck, write.pc, "WRDATA", "ECC check bits",
+           format("bank %d row %d col %d word %d: check bits 0x%02x, encoding of 0x%016llx is 0x%02x%s", write.bank,
+                  write.row, write.col, word, check_byte(write.check, word),
+                  (unsigned long long)block_word(write.data, word), check_byte(encoded, word),
+                  expected ? " XOR the poison pattern" : ""));
+  }
+  if (difference) ecc_writes_altered_++;
+}
+
 void DramModel::read_data(uint64_t cycle, DfiIn& in) {
   for (int pc = 0; pc < kNumPc; pc++) {
     Channel& channel = channel_[pc];
     for (int phase = 0; phase < kNumPhases; phase++) {
       int64_t ck = int64_t(cycle) * 4 + phase;
       in.rddata_valid[pc][phase] = false;
+      in.rddata_ecc_valid[pc][phase] = false;
       if (channel.reads.empty()) continue;
       Pending& front = channel.reads.front();
       int half = int(ck - front.first_ck);
       if (half != 0 && half != 1) continue;
       in.rddata_valid[pc][phase] = true;
       memcpy(in.rddata[pc][phase], &front.data[half * kPhaseBytes], kPhaseBytes);
+      in.rddata_ecc_valid[pc][phase] = front.ecc;
+      in.rddata_ecc[pc][phase] = uint16_t(front.check >> (16 * half));
       if (half == 1) {
         if (data_hook_) data_hook_(cycle, pc, front.bank, front.row, front.col, false, front.data, 0);
         channel.reads.pop_front();

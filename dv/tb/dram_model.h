@@ -34,6 +34,8 @@ struct DfiIn {
   bool init_complete = false;
   bool rddata_valid[kNumPc][kNumPhases] = {};
   uint8_t rddata[kNumPc][kNumPhases][kPhaseBytes] = {};
+  bool rddata_ecc_valid[kNumPc][kNumPhases] = {};   // check bits returned, in ECC mode only
+  uint16_t rddata_ecc[kNumPc][kNumPhases] = {};
 };
 
 // Row and column command encodings on the DFI
@@ -42,6 +44,11 @@ enum RowCmd : uint8_t {
   kRowPde = 7, kRowPdx = 8, kRowSre = 9, kRowSrx = 10
 };
 enum ColCmd : uint8_t { kColNop = 0, kColRd = 1, kColWr = 2 };
+
+// Mode-register bit that puts the device in ECC mode, written by this entry of the default table
+constexpr int kEccModeRegister = 3;
+constexpr int kEccModeBit = 0;
+constexpr int kEccInitEntry = 5;
 
 class DramModel {
  public:
@@ -83,6 +90,22 @@ class DramModel {
   void poke(int pc, int bank, int row, int col, const Block& data);
   size_t blocks_stored() const { return store_.size(); }
 
+  // ECC mode, entered by the mode-register bit of the specification. Check bits are stored beside
+  // the data and read zero in a block never written since reset.
+  bool ecc_mode() const { return ecc_mode_; }
+  uint32_t peek_check(int pc, int bank, int row, int col) const;
+  void poke_check(int pc, int bank, int row, int col, uint32_t checks);
+  // Flips stored bits until the block is next written: data_xor over the 32 bytes, check_xor over
+  // the four check bytes (word w at bits 8w+7 to 8w)
+  void flip(int pc, int bank, int row, int col, const Block& data_xor, uint32_t check_xor);
+  // The next write of the pseudo-channel must carry the encoding of its data XOR this pattern
+  void expect_check_xor(int pc, uint32_t pattern);
+  bool check_xor_pending(int pc) const { return !check_xor_[pc].empty(); }
+  // Writes of this block must carry the poison pattern in the words of word_mask, until cleared
+  void expect_poison(int pc, int bank, int row, int col, unsigned word_mask);
+  uint64_t ecc_writes_checked() const { return ecc_writes_checked_; }
+  uint64_t ecc_writes_altered() const { return ecc_writes_altered_; }
+
   bool data_in_flight() const;
   bool initialized() const { return cke_seen_; }
   bool in_power_down() const { return power_ == Power::kPowerDown; }
@@ -121,6 +144,8 @@ class DramModel {
     bool write;
     Block data;
     uint32_t mask;                 // 1 = byte written
+    uint32_t check = 0;            // check bits in ECC mode
+    bool ecc = false;
   };
 
   struct Channel {                 // one pseudo-channel
@@ -154,6 +179,7 @@ class DramModel {
   void settle(Channel& channel, int64_t ck);
   void close_bank(Channel& channel, int bank, int64_t point);
   void write_data(uint64_t cycle, const DfiOut& out);
+  void check_ecc_write(uint64_t cycle, const Pending& write);
   void read_data(uint64_t cycle, DfiIn& in);
   bool init_command(uint64_t cycle, const DfiOut& out);
   void advance_init_table();
@@ -173,7 +199,14 @@ class DramModel {
 
   Channel channel_[kNumPc];
   std::unordered_map<uint64_t, Block> store_;
+  std::unordered_map<uint64_t, uint32_t> check_store_;
   Counters counters_[kNumPc];
+
+  bool ecc_mode_ = false;
+  std::deque<uint32_t> check_xor_[kNumPc];
+  std::unordered_map<uint64_t, unsigned> poison_;   // block key -> words that carry poison
+  uint64_t ecc_writes_checked_ = 0;
+  uint64_t ecc_writes_altered_ = 0;
 
   bool reset_n_ = false;
   bool cke_ = false;

@@ -1,8 +1,10 @@
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
 #include "harness.h"
+#include "secded.h"
 
 namespace sbm {
 namespace {
@@ -51,10 +53,33 @@ class DramDriver {
 
   // Write data of a WR placed at `phase` of the current cycle, driven when the cycles come
   void write_data_after(unsigned wl, int pc, int phase, const Block& data, uint32_t strobe) {
+    write_lanes_after(wl, pc, phase, data, ~strobe);
+  }
+
+  // The mask lanes as driven, which carry check bits in ECC mode
+  void write_lanes_after(unsigned wl, int pc, int phase, const Block& data, uint32_t lanes) {
     int64_t first = int64_t(cycle_) * 4 + phase + wl;
     for (int half = 0; half < 2; half++) {
-      pending_.push_back({first + half, pc, half, data, strobe});
+      pending_.push_back({first + half, pc, half, data, lanes});
     }
+  }
+
+  // Runs until both halves of the next read of the pseudo-channel are in
+  bool read_back(int pc, Block& data, uint32_t& lanes, bool& lanes_valid, unsigned max_cycles = 40) {
+    int halves = 0;
+    lanes = 0;
+    lanes_valid = true;
+    for (unsigned cycle = 0; cycle < max_cycles && halves < 2; cycle++) {
+      run(1);
+      for (int phase = 0; phase < kNumPhases && halves < 2; phase++) {
+        if (!in_.rddata_valid[pc][phase]) continue;
+        for (int byte = 0; byte < kPhaseBytes; byte++) data[halves * kPhaseBytes + byte] = in_.rddata[pc][phase][byte];
+        lanes |= uint32_t(in_.rddata_ecc[pc][phase]) << (16 * halves);
+        lanes_valid &= in_.rddata_ecc_valid[pc][phase];
+        halves++;
+      }
+    }
+    return halves == 2;
   }
 
   DfiOut& out() { return out_; }
@@ -69,7 +94,7 @@ class DramDriver {
     int pc;
     int half;
     Block data;
-    uint32_t strobe;
+    uint32_t lanes;
   };
 
   void clear_commands() {
@@ -86,7 +111,7 @@ class DramDriver {
         for (int byte = 0; byte < kPhaseBytes; byte++) {
           out_.wrdata[it->pc][phase][byte] = it->data[it->half * kPhaseBytes + byte];
         }
-        out_.wrdata_mask[it->pc][phase] = uint16_t(~(it->strobe >> (16 * it->half)));
+        out_.wrdata_mask[it->pc][phase] = uint16_t(it->lanes >> (16 * it->half));
         it = pending_.erase(it);
       } else {
         ++it;
@@ -362,7 +387,113 @@ class DramSelfTest : public Test {
       index++;
     }
     data_path(h, timing);
+    ecc_path(h, timing);
     h.note("DRAM model self-test ran %u cases", index);
+  }
+
+  // ECC mode: check bits stored and returned, flips, and the write checks flagging what they must
+  void ecc_path(Harness& h, const Timing& timing) {
+    DramDriver d(h.seed(), timing, false);
+    auto fail = [&h](const char* what) { h.error("self-test ECC path: %s", what); };
+    if (d.model().ecc_mode()) fail("ECC mode set before the mode register was written");
+    d.row(0, kRowMrs, kEccModeRegister, 1 << kEccModeBit);
+    d.run(timing.mrd / 4 + 1);
+    if (!d.model().ecc_mode()) fail("MRS with the ECC mode bit did not enter ECC mode");
+
+    const int bank = 5, row = 77, col = 3;
+    Block data;
+    for (int byte = 0; byte < kBlockBytes; byte++) data[size_t(byte)] = uint8_t(0x91 + 13 * byte);
+    uint32_t checks = ecc_encode_block(data);
+    d.row(0, kRowAct, bank, row);
+    d.run(timing.rcd / 4 + 1);
+
+    // A column never written reads zero data with zero check bits
+    size_t reports = d.reports().size();
+    Block seen{};
+    uint32_t lanes = 0;
+    bool valid = false;
+    d.column(0, kColRd, bank, col + 1);
+    if (!d.read_back(0, seen, lanes, valid) || seen != Block{} || lanes != 0 || !valid) {
+      fail("an unwritten column does not read zero data and zero check bits");
+    }
+
+    // Each write is checked against the encoding of its data, then read back with its check bits
+    auto write = [&](const Block& value, uint32_t driven) {
+      d.run((timing.rl + 2 + timing.rtw) / 4 + 1);
+      d.column(0, kColWr, bank, col);
+      d.write_lanes_after(timing.wl, 0, 0, value, driven);
+      d.run(1);
+      d.run((timing.wl + 2 + timing.wtr_l) / 4 + 2);
+    };
+    auto read = [&](Block& value, uint32_t& driven) {
+      d.column(0, kColRd, bank, col);
+      bool ok = d.read_back(0, value, driven, valid);
+      return ok && valid;
+    };
+    std::map<std::string, uint64_t> counted = d.model().rule_counts();
+    auto flagged = [&](const char* rule) {
+      const auto& now = d.model().rule_counts();
+      auto found = now.find(rule);
+      bool more = found != now.end() && found->second > counted[rule];
+      counted = now;
+      reports = d.reports().size();
+      return more;
+    };
+
+    write(data, checks);
+    if (d.reports().size() != reports) fail("a write with the encoding of its data was flagged");
+    if (!read(seen, lanes) || seen != data || lanes != checks) fail("data or check bits not read back as written");
+
+    Block flip_data{};
+    flip_data[9] = 0x10;
+    d.model().flip(0, bank, row, col, flip_data, 0x00200000u);
+    if (!read(seen, lanes) || seen[9] != (data[9] ^ 0x10) || lanes != (checks ^ 0x00200000u)) {
+      fail("flipped data and check bits not read back");
+    }
+
+    write(data, checks ^ 0x00000400u);
+    if (!flagged("ECC check bits")) fail("a write with one wrong check bit was not flagged");
+
+    d.model().expect_check_xor(0, 0x01010000u);
+    write(data, checks ^ 0x01010000u);
+    if (d.reports().size() != reports) fail("a write carrying the expected injected pattern was flagged");
+    if (d.model().check_xor_pending(0)) fail("the injected pattern was not taken by the next write");
+    d.model().expect_check_xor(0, 0x00000300u);
+    write(data, checks);
+    if (!flagged("ECC inject")) fail("a write without the expected injected pattern was not flagged");
+
+    d.model().expect_poison(0, bank, row, col, 1u << 2);
+    write(data, checks ^ (uint32_t(kEccPoison) << 16));
+    if (d.reports().size() != reports) fail("a write poisoned as expected was flagged");
+    write(data, checks);
+    if (!flagged("ECC check bits")) fail("a write expected poisoned but carrying clean check bits was not flagged");
+    d.model().expect_poison(0, bank, row, col, 0);
+
+    // In ECC mode every byte is written, whatever the lanes carry
+    Block other = data;
+    other[0] ^= 0xff;
+    other[31] ^= 0x0f;
+    write(other, ecc_encode_block(other));
+    if (!read(seen, lanes) || seen != other || lanes != ecc_encode_block(other)) {
+      fail("a write in ECC mode did not write all 32 bytes and their check bits");
+    }
+    if (d.model().ecc_writes_checked() == 0) fail("no write was checked in ECC mode");
+
+    // Leaving ECC mode returns no check bits
+    d.run(timing.rtp / 4 + timing.rp / 4 + 20);
+    d.row(0, kRowPrea, 0);
+    d.run(timing.rp / 4 + 2);
+    d.row(0, kRowMrs, kEccModeRegister, 0);
+    d.run(timing.mrd / 4 + 1);
+    if (d.model().ecc_mode()) fail("MRS without the ECC mode bit did not leave ECC mode");
+    d.row(0, kRowAct, bank, row);
+    d.run(timing.rcd / 4 + 1);
+    d.column(0, kColRd, bank, col);
+    if (!d.read_back(0, seen, lanes, valid) || valid) fail("check bits marked valid outside ECC mode");
+    if (d.reports().size() != reports) {
+      fail("unexpected report in the ECC path");
+      for (size_t index = reports; index < d.reports().size(); index++) h.note("  %s", d.reports()[index].c_str());
+    }
   }
 
   // A write then a read of the same column returns the written bytes under the mask
