@@ -4,6 +4,8 @@
 #include <cstring>
 #include <map>
 #include <set>
+#include <type_traits>
+#include <utility>
 
 #include "Vsbm_top.h"
 #include "cover.h"
@@ -31,6 +33,24 @@ std::set<std::string>& duplicates() {
 
 constexpr unsigned kIdWidth = 6;
 constexpr unsigned kLenWidth = 8;
+
+// The read return takes dfi_rddata_ecc in a later step than the registers, so the harness drives
+// it where the top level has it. Without it, ECC-mode check bits cannot reach the controller, and
+// the harness fails the first test that needs them.
+template <typename Top, typename = void>
+struct HasReadChecks : std::false_type {};
+template <typename Top>
+struct HasReadChecks<Top, std::void_t<decltype(std::declval<Top&>().dfi_rddata_ecc)>> : std::true_type {};
+
+template <typename Top>
+bool drive_read_checks(Top& top, unsigned lane, uint16_t checks) {
+  if constexpr (HasReadChecks<Top>::value) {
+    set_field(top.dfi_rddata_ecc, lane * 16, 16, checks);
+    return true;
+  } else {
+    return false;
+  }
+}
 }  // namespace
 
 bool TestRegistry::add(const std::string& name, TestFactory factory) {
@@ -172,6 +192,8 @@ void Harness::note(const char* format, ...) {
   printf("NOTE cycle %llu: %s\n", (unsigned long long)cycle_, buffer);
 }
 
+bool Harness::irq() { return top_->irq; }
+
 void Harness::set_budget(uint64_t cycles) { budget_end_ = cycle_ + cycles; }
 
 bool Harness::write_cover(const std::string& path) const { return cover_->write(path); }
@@ -210,7 +232,7 @@ void Harness::drive_reset_inputs() {
   };
   auto random32 = [&random_bits] { return random_bits(32); };
   top.init_auto_start = rng_() & 1;
-  top.ecc_enable = 0;
+  top.ecc_enable = ecc_enable_;
   top.axi_awvalid = random_bits(kNumPorts);
   top.axi_wvalid = random_bits(kNumPorts);
   top.axi_arvalid = random_bits(kNumPorts);
@@ -238,6 +260,7 @@ void Harness::drive_reset_inputs() {
     top.axi_wdata[word] = random32();
     top.dfi_rddata[word] = random32();
   }
+  for (unsigned lane = 0; lane < unsigned(kNumPc * kNumPhases); lane++) drive_read_checks(top, lane, uint16_t(rng_()));
   top.port_urgent = random_bits(kNumPorts);
   top.apb_psel = rng_() & 1;
   top.apb_penable = rng_() & 1;
@@ -252,7 +275,7 @@ void Harness::drive_reset_inputs() {
 void Harness::drive_inputs() {
   Vsbm_top& top = *top_;
   top.init_auto_start = init_auto_start_;
-  top.ecc_enable = 0;
+  top.ecc_enable = ecc_enable_;
   top.port_urgent = port_urgent_;
 
   for (int port = 0; port < kNumPorts; port++) {
@@ -312,6 +335,7 @@ void Harness::check_reset_outputs() {
   expect_zero("dfi_row_cmd", top.dfi_row_cmd);
   expect_zero("dfi_col_cmd", top.dfi_col_cmd);
   expect_zero("dfi_wrdata_en", top.dfi_wrdata_en);
+  expect_zero("irq", top.irq);
 }
 
 void Harness::sample_outputs() {
@@ -355,6 +379,12 @@ void Harness::sample_outputs() {
       for (int byte = 0; byte < kPhaseBytes; byte++) {
         uint8_t value = phy.rddata_valid[pc][phase] ? phy.rddata[pc][phase][byte] : uint8_t(rng_());
         set_byte(top.dfi_rddata, lane * 128 + byte * 8, value);
+      }
+      // Outside ECC mode the check-bit lanes carry noise, which the controller must ignore
+      uint16_t checks = phy.rddata_ecc_valid[pc][phase] ? phy.rddata_ecc[pc][phase] : uint16_t(rng_());
+      if (!drive_read_checks(top, lane, checks) && phy.rddata_ecc_valid[pc][phase] && !read_checks_missing_) {
+        read_checks_missing_ = true;
+        error("the top level has no dfi_rddata_ecc input, so check bits read in ECC mode cannot be returned");
       }
     }
   }
@@ -462,6 +492,7 @@ void Harness::reset(int cycles) {
   in_reset_ = true;
   release_count_ = 0;
   init_done_seen_ = false;
+  ecc_en_ = ecc_enable_;
   for (auto& master : masters_) master->flush();
   apb_->flush();
   for (Listener* listener : listeners_) listener->on_reset(cycle_);
@@ -483,6 +514,7 @@ bool Harness::apb_write(uint32_t addr, uint32_t data) {
     step();
   }
   for (Listener* listener : listeners_) listener->on_apb(cycle_ - 1, true, addr, data, apb_->slverr());
+  if ((addr & 0xffc) == reg::kEccCtrl && !apb_->slverr()) ecc_en_ = data & reg::kEccCtrlEn;
   return apb_->slverr();
 }
 
@@ -572,15 +604,22 @@ void Harness::init(const Timing& timing, const RefreshConfig& refresh) {
   }
   refresh_ = refresh;
 
+  // The ECC mode bit of the default table follows ECC_CTRL.EN, so it is left out of the comparison
   InitTable reset_table = default_init_table();
   bool table_changed = false;
   for (int entry = 0; entry < kInitEntries; entry++) {
     const InitEntry& a = init_table_[entry];
     const InitEntry& b = reset_table[entry];
+    uint16_t ignored = entry == kEccInitEntry ? uint16_t(1u << kEccModeBit) : 0;
     table_changed |= a.command != b.command || a.pc_mask != b.pc_mask || a.bank != b.bank || a.last != b.last ||
-                     a.addr != b.addr || a.wait_ck != b.wait_ck;
+                     (a.addr & ~ignored) != (b.addr & ~ignored) || a.wait_ck != b.wait_ck;
   }
-  if (table_changed) program_init_table(init_table_);
+  if (table_changed) {
+    program_init_table(init_table_);
+  } else {
+    uint16_t bit = uint16_t(1u << kEccModeBit);
+    init_table_[kEccInitEntry].addr = uint16_t((init_table_[kEccInitEntry].addr & ~bit) | (ecc_en_ ? bit : 0));
+  }
 
   dram_->configure(timing_, refresh_, init_table_);
   start_init();

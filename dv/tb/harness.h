@@ -116,6 +116,11 @@ class Harness {
   // Inputs outside the masters
   void set_port_urgent(unsigned mask) { port_urgent_ = mask; }
   void set_init_auto_start(bool value) { init_auto_start_ = value; }
+  // ecc_enable is held at this value in and out of reset, and low unless a test sets it
+  void set_ecc_enable(bool value) { ecc_enable_ = value; }
+  bool ecc_enable() const { return ecc_enable_; }
+  bool ecc_en() const { return ecc_en_; }   // ECC_CTRL.EN as reset and written since
+  bool irq();
 
   // Test-plan cover points, written with +cover_file=PATH
   bool write_cover(const std::string& path) const;
@@ -178,6 +183,9 @@ class Harness {
   bool init_done_seen_ = false;
   unsigned port_urgent_ = 0;
   bool init_auto_start_ = false;
+  bool ecc_enable_ = false;
+  bool ecc_en_ = false;
+  bool read_checks_missing_ = false;
   unsigned errors_ = 0;
   unsigned error_limit_ = 50;
   uint64_t assertion_errors_ = 0;

@@ -26,6 +26,16 @@ constexpr uint32_t kCntCycleHi = 0x204;
 constexpr uint32_t kCntBypass = 0x210;  // + 16c
 constexpr uint32_t kCntDisable = 0x214; // + 16c
 constexpr uint32_t kCntBusy = 0x218;    // + 16c
+constexpr uint32_t kEccCtrl = 0x240;
+constexpr uint32_t kEccStatus = 0x244;
+constexpr uint32_t kEccLogAddr = 0x248;
+constexpr uint32_t kEccLogInfo = 0x24c;
+constexpr uint32_t kEccInject = 0x250;
+constexpr uint32_t kScrubInterval = 0x254;
+constexpr uint32_t kCntEccCe = 0x260;   // + 16c
+constexpr uint32_t kCntEccUe = 0x264;   // + 16c
+constexpr uint32_t kCntScrub = 0x268;   // + 16c
+constexpr uint32_t kCntScrubWb = 0x26c; // + 16c
 constexpr uint32_t kCntAct = 0x400;     // + 64c + 4b
 constexpr uint32_t kCntHit = 0x500;     // + 64c + 4b
 
@@ -42,6 +52,14 @@ constexpr uint32_t kStatusInitDone = 1u << 1;
 constexpr uint32_t kStatusPdActive = 1u << 2;
 constexpr uint32_t kStatusSrActive = 1u << 3;
 
+constexpr uint32_t kEccCtrlEn = 1u << 0;
+constexpr uint32_t kEccCtrlCeIrqEn = 1u << 4;
+constexpr uint32_t kEccCtrlUeIrqEn = 1u << 5;
+
+constexpr uint32_t kEccStatusCe = 1u << 0;
+constexpr uint32_t kEccStatusUe = 1u << 1;
+constexpr uint32_t kEccStatusLogValid = 1u << 2;
+
 constexpr uint32_t kModeClosed = 0;
 constexpr uint32_t kModeAdaptive = 1;
 constexpr uint32_t kModeOpen = 2;
@@ -54,6 +72,20 @@ inline uint32_t refresh(bool all_bank, uint32_t postpone, uint32_t pullin) {
   return uint32_t(all_bank) | (postpone & 31) << 8 | (pullin & 31) << 16;
 }
 inline uint32_t power(bool enable, uint32_t idle) { return uint32_t(enable) | (idle & 0xffff) << 16; }
+inline uint32_t ecc_inject(uint32_t flip, uint32_t word, uint32_t pc, bool arm) {
+  return (flip & 0xff) | (word & 3) << 8 | (pc & 1) << 12 | uint32_t(arm) << 16;
+}
+constexpr uint32_t kEccInjectArm = 1u << 16;
+
+// Error log fields
+inline int ecc_log_col(uint32_t addr) { return int(addr & 31); }
+inline int ecc_log_bank(uint32_t addr) { return int(addr >> 8 & 15); }
+inline int ecc_log_row(uint32_t addr) { return int(addr >> 16 & 0x7fff); }
+inline int ecc_log_pc(uint32_t addr) { return int(addr >> 31); }
+inline uint8_t ecc_log_syndrome(uint32_t info) { return uint8_t(info); }
+inline int ecc_log_word(uint32_t info) { return int(info >> 8 & 3); }
+inline bool ecc_log_ue(uint32_t info) { return info >> 12 & 1; }
+inline int ecc_log_source(uint32_t info) { return int(info >> 16 & 3); }
 
 // Field width of each timing register, in the order of the default set
 constexpr unsigned kTimingCount = 23;
