@@ -115,6 +115,9 @@ std::string block_text(const Block& block) {
 
 void RefModel::clear() {
   map_ = AddressMap::defaults();
+  flips_.clear();
+  for (int pc = 0; pc < kNumPc; pc++) corrected_[pc] = uncorrectable_[pc] = 0;
+  ecc_events_.clear();
   for (auto& port : ports_) port = Port();
   blocks_.clear();
   writes_.clear();
@@ -191,6 +194,9 @@ void RefModel::on_w(uint64_t cycle, int port, const AxiWriteBurst& burst, int be
     stats_.writes++;
     return;
   }
+
+  uint32_t target = map_.location(beat_address(burst.address, unsigned(beat)));
+  if (ecc_ && flips_.count(target)) merge_flips(target, burst.strobe[beat], cycle);
 
   uint64_t id = next_write_++;
   WriteBeat write;
@@ -308,13 +314,27 @@ void RefModel::on_r(uint64_t cycle, int port, uint8_t id, const Block& data, uin
   if (last != final_beat) {
     fail(format("port %d: RLAST %d on beat %u of %u, ID %u", port, last, beat, burst->address.len + 1u, id));
   }
-  if (resp != burst->resp) {
+  uint32_t flipped_location = 0;
+  bool flipped = false;
+  if (ecc_ && burst->resp == kRespOkay) {
+    flipped_location = map_.location(beat_address(burst->address, beat));
+    flipped = flips_.count(flipped_location) > 0;
+  }
+  if (flipped) {
+    check_ecc_beat(port, id, beat, flipped_location, data, resp, cycle);
+  } else if (resp != burst->resp) {
     fail(format("port %d: RRESP %u on beat %u of ID %u at 0x%08x len %u size %u burst %u, expected %u", port, resp,
                 beat, id, burst->address.addr, burst->address.len, burst->address.size, burst->address.burst,
                 burst->resp));
   }
 
-  if (burst->resp != kRespOkay) {
+  if (flipped) {
+    BlockState& state = blocks_[flipped_location];
+    auto wait = std::find_if(state.reads.begin(), state.reads.end(), [&](const ReadWait& w) {
+      return w.port == port && w.id == id && w.ar == burst->ar;
+    });
+    if (wait != state.reads.end()) state.reads.erase(wait);
+  } else if (burst->resp != kRespOkay) {
     stats_.error_beats++;
     if (data != Block{}) {
       fail(format("port %d: error beat %u of ID %u returns data %s, expected zero", port, beat, id,
@@ -695,6 +715,147 @@ void RefModel::compact(uint32_t location, uint64_t now) {
   bool empty = state.writes.empty() && state.reads.empty() && state.seen.empty() && state.frontiers.size() == 1 &&
                state.frontiers.front().value == Block{};
   if (empty) blocks_.erase(found);
+}
+
+// ECC
+
+void RefModel::inject(uint32_t location, const Block& data_xor, uint32_t check_xor, uint64_t cycle) {
+  compact(location, cycle);
+  auto found = blocks_.find(location);
+  if (found != blocks_.end() && (!found->second.writes.empty() || found->second.frontiers.size() > 1)) {
+    fail(format("bit flips injected into pc %d bank %d row %d col %d while writes to it are in flight (test fault)",
+                location_pc(location), location_bank(location), location_row(location), location_col(location)));
+  }
+  Flips& flips = flips_[location];
+  for (int byte = 0; byte < kBlockBytes; byte++) flips.data[size_t(byte)] ^= data_xor[size_t(byte)];
+  flips.check ^= check_xor;
+}
+
+// A word's syndrome depends only on its flipped bits, because the code is linear. A poisoned word
+// holds the encoding of its data XOR the poison pattern.
+std::vector<RefModel::EccEvent> RefModel::word_errors(uint32_t location) const {
+  std::vector<EccEvent> events;
+  auto found = flips_.find(location);
+  if (found == flips_.end()) return events;
+  for (int word = 0; word < kBlockWords; word++) {
+    EccEvent event;
+    event.location = location;
+    event.word = word;
+    if (found->second.poisoned >> word & 1) {
+      event.syndrome = kEccPoison;
+      event.uncorrectable = true;
+    } else {
+      WordDecode decode = ecc_decode(block_word(found->second.data, word), check_byte(found->second.check, word));
+      if (decode.kind == EccKind::kClean) continue;
+      event.syndrome = decode.syndrome;
+      event.uncorrectable = decode.kind == EccKind::kUncorrectable;
+    }
+    events.push_back(event);
+  }
+  return events;
+}
+
+unsigned RefModel::poison_words(uint32_t location, uint32_t strobe) const {
+  unsigned words = 0;
+  for (const EccEvent& event : word_errors(location)) {
+    bool covered = (strobe >> (8 * event.word) & 0xffu) == 0xffu;
+    if (event.uncorrectable && !covered) words |= 1u << event.word;
+  }
+  return words;
+}
+
+// Write to a block with flips. The read of a partial write finds the errors first and is counted.
+void RefModel::merge_flips(uint32_t location, uint32_t strobe, uint64_t cycle) {
+  const BlockState& state = blocks_[location];
+  if (!state.reads.empty() || !state.seen.empty()) {
+    fail(format("write to pc %d bank %d row %d col %d, which holds bit flips, while reads of it are in flight "
+                "(test fault)",
+                location_pc(location), location_bank(location), location_row(location), location_col(location)));
+  }
+  if (strobe == 0xffffffffu) {
+    flips_.erase(location);
+    return;
+  }
+  Flips& flips = flips_.at(location);
+  unsigned poisoned = poison_words(location, strobe);
+  for (EccEvent event : word_errors(location)) {
+    event.cycle = cycle;
+    event.rmw = true;
+    (event.uncorrectable ? uncorrectable_ : corrected_)[location_pc(location)]++;
+    ecc_events_.push_back(event);
+  }
+  for (int byte = 0; byte < kBlockBytes; byte++) {
+    if ((strobe >> byte & 1) || !(poisoned >> (byte / 8) & 1)) flips.data[size_t(byte)] = 0;
+  }
+  flips.check = 0;
+  flips.poisoned = poisoned;
+  if (!poisoned) flips_.erase(location);
+}
+
+// A beat of a block with flips is read from the DRAM, because no write to it is queued to forward
+// from. Corrected words return the stored value, and a beat with an uncorrectable word returns
+// SLVERR with the data as stored, flips included.
+bool RefModel::check_ecc_beat(int port, uint8_t id, unsigned beat, uint32_t location, const Block& data, uint8_t resp,
+                              uint64_t cycle) {
+  compact(location, cycle);
+  BlockState& state = blocks_[location];
+  if (state.frontiers.empty()) state.frontiers.emplace_back();
+  if (!state.writes.empty() || state.frontiers.size() != 1) {
+    fail(format("port %d: read ID %u of pc %d bank %d row %d col %d with injected flips and writes in flight "
+                "(test fault)",
+                port, id, location_pc(location), location_bank(location), location_row(location),
+                location_col(location)));
+    return false;
+  }
+  const Block& stored = state.frontiers.front().value;
+  const Flips& flips = flips_.at(location);
+
+  std::vector<EccEvent> events = word_errors(location);
+  bool uncorrectable = false;
+  for (EccEvent& event : events) {
+    event.cycle = cycle;
+    uncorrectable |= event.uncorrectable;
+    int pc = location_pc(location);
+    (event.uncorrectable ? uncorrectable_[pc] : corrected_[pc])++;
+    ecc_events_.push_back(event);
+  }
+
+  // A beat with a UE returns its data as read. The word with the UE is then as stored, flips
+  // included, and a word with a CE in the same beat may come corrected or as stored.
+  Block expected = stored;
+  Block raw = stored;
+  for (int byte = 0; byte < kBlockBytes; byte++) raw[size_t(byte)] ^= flips.data[size_t(byte)];
+  bool data_ok = data == expected;
+  if (uncorrectable) {
+    data_ok = true;
+    for (int word = 0; word < kBlockWords; word++) {
+      auto event = std::find_if(events.begin(), events.end(), [word](const EccEvent& e) { return e.word == word; });
+      uint64_t seen = block_word(data, word);
+      if (event != events.end() && event->uncorrectable) {
+        set_block_word(expected, word, block_word(raw, word));
+        data_ok &= seen == block_word(raw, word);
+      } else if (event != events.end()) {
+        data_ok &= seen == block_word(raw, word) || seen == block_word(stored, word);
+      } else {
+        data_ok &= seen == block_word(stored, word);
+      }
+    }
+  }
+  uint8_t expected_resp = uncorrectable ? kRespSlvErr : kRespOkay;
+  stats_.reads++;
+  bool ok = resp == expected_resp && data_ok;
+  if (!ok) {
+    std::string words;
+    for (const EccEvent& event : events) {
+      words += format(" word %d %s syndrome 0x%02x;", event.word, event.uncorrectable ? "UE" : "CE", event.syndrome);
+    }
+    fail(format("port %d: read ID %u beat %u of pc %d bank %d row %d col %d with injected flips (%s): RRESP %u data "
+                "%s, expected RRESP %u data %s",
+                port, id, beat, location_pc(location), location_bank(location), location_row(location),
+                location_col(location), words.c_str(), resp, block_text(data).c_str(), expected_resp,
+                block_text(expected).c_str()));
+  }
+  return ok;
 }
 
 // REPORTS

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "harness.h"
+#include "secded.h"
 
 namespace sbm {
 
@@ -65,6 +66,36 @@ class RefModel : public Listener {
 
   // Reports the oldest burst of each port still waiting for B or R
   void check_drained();
+
+  // ECC
+  // With ECC on, bits flipped in the DRAM copy of a block decide each read beat of it: a word with
+  // one flipped bit reads corrected (CE), a word with two reads as an uncorrectable error (UE) and
+  // makes the beat SLVERR with the data as stored. Flips are injected only into a block with no
+  // write in flight. A full write clears them. A partial write merges over the old data as its
+  // read-modify-write read finds it: corrected words and words it covers become clean, and a word
+  // with a UE that it does not cover is written poisoned, reading as a UE from then on. A write or
+  // an injection while reads of the block are in flight is a fault of the test.
+  struct EccEvent {
+    uint64_t cycle = 0;   // R handshake of the beat that found it
+    uint32_t location = 0;
+    int word = 0;
+    uint8_t syndrome = 0;
+    bool uncorrectable = false;
+    bool rmw = false;     // found by the read of a read-modify-write
+  };
+  void set_ecc(bool enabled) { ecc_ = enabled; }
+  bool ecc() const { return ecc_; }
+  void inject(uint32_t location, const Block& data_xor, uint32_t check_xor, uint64_t cycle);
+  void clear_injection(uint32_t location) { flips_.erase(location); }
+  bool injected(uint32_t location) const { return flips_.count(location) > 0; }
+  // Outcome of each word of a block read from the DRAM, from its flips alone
+  std::vector<EccEvent> word_errors(uint32_t location) const;
+  // Words that a write with this strobe will write poisoned
+  unsigned poison_words(uint32_t location, uint32_t strobe) const;
+  uint64_t corrected(int pc) const { return corrected_[pc]; }
+  uint64_t uncorrectable(int pc) const { return uncorrectable_[pc]; }
+  const std::vector<EccEvent>& ecc_events() const { return ecc_events_; }
+  void clear_ecc_events() { ecc_events_.clear(); }
 
   const Stats& stats() const { return stats_; }
   const std::vector<std::string>& first_failures() const { return first_failures_; }
@@ -153,6 +184,21 @@ class RefModel : public Listener {
   bool observe(uint32_t location, const Observation& read, bool commit);
   void compact(uint32_t location, uint64_t now);
   std::vector<Block> candidates(const BlockState& state, uint64_t r) const;
+
+  struct Flips {
+    Block data{};        // stored data XOR the value the write order gives
+    uint32_t check = 0;  // stored check bits XOR the encoding of the stored data
+    unsigned poisoned = 0;
+  };
+  void merge_flips(uint32_t location, uint32_t strobe, uint64_t cycle);
+  bool check_ecc_beat(int port, uint8_t id, unsigned beat, uint32_t location, const Block& data, uint8_t resp,
+                      uint64_t cycle);
+
+  bool ecc_ = false;
+  std::unordered_map<uint32_t, Flips> flips_;
+  uint64_t corrected_[kNumPc] = {};
+  uint64_t uncorrectable_[kNumPc] = {};
+  std::vector<EccEvent> ecc_events_;
 
   Reporter reporter_;
   AddressMap map_;
