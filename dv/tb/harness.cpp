@@ -493,6 +493,7 @@ void Harness::reset(int cycles) {
   release_count_ = 0;
   init_done_seen_ = false;
   ecc_en_ = ecc_enable_;
+  follow_ecc_bit();
   for (auto& master : masters_) master->flush();
   apb_->flush();
   for (Listener* listener : listeners_) listener->on_reset(cycle_);
@@ -514,7 +515,10 @@ bool Harness::apb_write(uint32_t addr, uint32_t data) {
     step();
   }
   for (Listener* listener : listeners_) listener->on_apb(cycle_ - 1, true, addr, data, apb_->slverr());
-  if ((addr & 0xffc) == reg::kEccCtrl && !apb_->slverr()) ecc_en_ = data & reg::kEccCtrlEn;
+  if ((addr & 0xffc) == reg::kEccCtrl && !apb_->slverr()) {
+    ecc_en_ = data & reg::kEccCtrlEn;
+    follow_ecc_bit();
+  }
   return apb_->slverr();
 }
 
@@ -587,6 +591,32 @@ bool Harness::wait_init_done(uint64_t max_cycles) {
   return false;
 }
 
+// The ECC mode bit of the default table follows ECC_CTRL.EN, so it is left out of the comparison.
+// A table that differs from the default elsewhere was written by the test and keeps the bit as
+// written.
+bool Harness::default_table() const {
+  InitTable reset_table = default_init_table();
+  for (int entry = 0; entry < kInitEntries; entry++) {
+    const InitEntry& a = init_table_[entry];
+    const InitEntry& b = reset_table[entry];
+    uint16_t ignored = entry == kEccInitEntry ? uint16_t(1u << kEccModeBit) : 0;
+    if (a.command != b.command || a.pc_mask != b.pc_mask || a.bank != b.bank || a.last != b.last ||
+        (a.addr & ~ignored) != (b.addr & ~ignored) || a.wait_ck != b.wait_ck) {
+      return false;
+    }
+  }
+  return true;
+}
+
+void Harness::follow_ecc_bit() {
+  uint16_t bit = uint16_t(1u << kEccModeBit);
+  uint16_t& addr = init_table_[kEccInitEntry].addr;
+  uint16_t followed = uint16_t((addr & ~bit) | (ecc_en_ ? bit : 0));
+  if (!default_table() || followed == addr) return;
+  addr = followed;
+  dram_->configure(timing_, refresh_, init_table_);
+}
+
 void Harness::init() { init(timing_, refresh_); }
 
 // Registers hold their reset values here, so only what differs from them is written.
@@ -604,21 +634,10 @@ void Harness::init(const Timing& timing, const RefreshConfig& refresh) {
   }
   refresh_ = refresh;
 
-  // The ECC mode bit of the default table follows ECC_CTRL.EN, so it is left out of the comparison
-  InitTable reset_table = default_init_table();
-  bool table_changed = false;
-  for (int entry = 0; entry < kInitEntries; entry++) {
-    const InitEntry& a = init_table_[entry];
-    const InitEntry& b = reset_table[entry];
-    uint16_t ignored = entry == kEccInitEntry ? uint16_t(1u << kEccModeBit) : 0;
-    table_changed |= a.command != b.command || a.pc_mask != b.pc_mask || a.bank != b.bank || a.last != b.last ||
-                     (a.addr & ~ignored) != (b.addr & ~ignored) || a.wait_ck != b.wait_ck;
-  }
-  if (table_changed) {
-    program_init_table(init_table_);
+  if (default_table()) {
+    follow_ecc_bit();
   } else {
-    uint16_t bit = uint16_t(1u << kEccModeBit);
-    init_table_[kEccInitEntry].addr = uint16_t((init_table_[kEccInitEntry].addr & ~bit) | (ecc_en_ ? bit : 0));
+    program_init_table(init_table_);
   }
 
   dram_->configure(timing_, refresh_, init_table_);

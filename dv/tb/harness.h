@@ -147,6 +147,8 @@ class Harness {
   Vsbm_top& top() { return *top_; }
 
  private:
+  bool default_table() const;
+  void follow_ecc_bit();
   void drive_reset_inputs();
   void drive_inputs();
   void check_reset_outputs();
