@@ -4,8 +4,6 @@
 #include <cstring>
 #include <map>
 #include <set>
-#include <type_traits>
-#include <utility>
 
 #include "Vsbm_top.h"
 #include "cover.h"
@@ -34,23 +32,6 @@ std::set<std::string>& duplicates() {
 constexpr unsigned kIdWidth = 6;
 constexpr unsigned kLenWidth = 8;
 
-// The read return takes dfi_rddata_ecc in a later step than the registers, so the harness drives
-// it where the top level has it. Without it, ECC-mode check bits cannot reach the controller, and
-// the harness fails the first test that needs them.
-template <typename Top, typename = void>
-struct HasReadChecks : std::false_type {};
-template <typename Top>
-struct HasReadChecks<Top, std::void_t<decltype(std::declval<Top&>().dfi_rddata_ecc)>> : std::true_type {};
-
-template <typename Top>
-bool drive_read_checks(Top& top, unsigned lane, uint16_t checks) {
-  if constexpr (HasReadChecks<Top>::value) {
-    set_field(top.dfi_rddata_ecc, lane * 16, 16, checks);
-    return true;
-  } else {
-    return false;
-  }
-}
 }  // namespace
 
 bool TestRegistry::add(const std::string& name, TestFactory factory) {
@@ -260,7 +241,7 @@ void Harness::drive_reset_inputs() {
     top.axi_wdata[word] = random32();
     top.dfi_rddata[word] = random32();
   }
-  for (unsigned lane = 0; lane < unsigned(kNumPc * kNumPhases); lane++) drive_read_checks(top, lane, uint16_t(rng_()));
+  for (int word = 0; word < 4; word++) top.dfi_rddata_ecc[word] = random32();
   top.port_urgent = random_bits(kNumPorts);
   top.apb_psel = rng_() & 1;
   top.apb_penable = rng_() & 1;
@@ -382,13 +363,9 @@ void Harness::sample_outputs() {
       }
       // Outside ECC mode the check-bit lanes carry noise, which the controller must ignore
       uint16_t checks = phy.rddata_ecc_valid[pc][phase] ? phy.rddata_ecc[pc][phase] : uint16_t(rng_());
-      if (!drive_read_checks(top, lane, checks) && phy.rddata_ecc_valid[pc][phase] && !read_checks_missing_) {
-        read_checks_missing_ = true;
-        error("the top level has no dfi_rddata_ecc input, so check bits read in ECC mode cannot be returned");
-      }
+      set_field(top.dfi_rddata_ecc, lane * 16, 16, checks);
     }
   }
-  for (int word = 0; word < 4; word++) top.dfi_rddata_ecc[word] = 0;
   top.eval();
 
   if (in_reset_) {

@@ -187,7 +187,6 @@ class Harness {
   bool init_auto_start_ = false;
   bool ecc_enable_ = false;
   bool ecc_en_ = false;
-  bool read_checks_missing_ = false;
   unsigned errors_ = 0;
   unsigned error_limit_ = 50;
   uint64_t assertion_errors_ = 0;
