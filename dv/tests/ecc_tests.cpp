@@ -622,6 +622,33 @@ class EccRegisterTable : public EccTest {
     for (const auto& entry : header) {
       expect(h, entry.first == entry.second, "header offset 0x%03x, register table 0x%03x", entry.first, entry.second);
     }
+    const std::pair<const char*, std::pair<uint32_t, uint32_t>> masks[] = {
+        {"ECC_CTRL.EN", {SBM_ECC_CTRL_EN, bits(0, 1)}},
+        {"ECC_CTRL.CE_IRQ_EN", {SBM_ECC_CTRL_CE_IRQ_EN, bits(4, 1)}},
+        {"ECC_CTRL.UE_IRQ_EN", {SBM_ECC_CTRL_UE_IRQ_EN, bits(5, 1)}},
+        {"ECC_STATUS.CE", {SBM_ECC_STATUS_CE, bits(0, 1)}},
+        {"ECC_STATUS.UE", {SBM_ECC_STATUS_UE, bits(1, 1)}},
+        {"ECC_STATUS.LOG_VALID", {SBM_ECC_STATUS_LOG_VALID, bits(2, 1)}},
+        {"ECC_LOG_ADDR.COL", {SBM_ECC_LOG_COL_MASK, bits(0, 5)}},
+        {"ECC_LOG_ADDR.BANK", {SBM_ECC_LOG_BANK_MASK, bits(8, 4)}},
+        {"ECC_LOG_ADDR.ROW", {SBM_ECC_LOG_ROW_MASK, bits(16, 15)}},
+        {"ECC_LOG_ADDR.PC", {SBM_ECC_LOG_PC, bits(31, 1)}},
+        {"ECC_LOG_INFO.SYNDROME", {SBM_ECC_LOG_SYNDROME_MASK, bits(0, 8)}},
+        {"ECC_LOG_INFO.WORD", {SBM_ECC_LOG_WORD_MASK, bits(8, 2)}},
+        {"ECC_LOG_INFO.UE", {SBM_ECC_LOG_UE, bits(12, 1)}},
+        {"ECC_LOG_INFO.SOURCE", {SBM_ECC_LOG_SOURCE_MASK, bits(16, 2)}},
+        {"ECC_INJECT.FLIP", {SBM_ECC_INJECT_FLIP_MASK, bits(0, 8)}},
+        {"ECC_INJECT.WORD", {SBM_ECC_INJECT_WORD_MASK, bits(8, 2)}},
+        {"ECC_INJECT.PC", {SBM_ECC_INJECT_PC, bits(12, 1)}},
+        {"ECC_INJECT.ARM", {SBM_ECC_INJECT_ARM, bits(16, 1)}},
+        {"SCRUB_INTERVAL.INTERVAL", {SBM_SCRUB_INTERVAL_MASK, bits(0, 24)}},
+        {"log sources host, RMW, scrub", {SBM_ECC_SOURCE_HOST | SBM_ECC_SOURCE_RMW << 4 | SBM_ECC_SOURCE_SCRUB << 8, 0x210}},
+        {"ECC mode register and bit", {SBM_MR_ECC_MODE_MR << 4 | SBM_MR_ECC_MODE_BIT, 0x31}},
+    };
+    for (const auto& entry : masks) {
+      expect(h, entry.second.first == entry.second.second, "%s: header 0x%08x, register table 0x%08x", entry.first,
+             entry.second.first, entry.second.second);
+    }
 #else
     h.error("the register header defines no ECC registers (SBM_ECC_CTRL and the rest), so it cannot be compared");
 #endif
