@@ -1,6 +1,7 @@
 #include "ref_selftest.h"
 
 #include <algorithm>
+#include <initializer_list>
 #include <map>
 #include <memory>
 #include <random>
@@ -87,6 +88,18 @@ struct Case {
 const uint32_t kX = 0x00012340;
 const uint32_t kY = 0x00456780;
 
+// ECC: flips of data bits of one word of kX, stored after its write has settled
+void flip_bits(Bench& t, std::initializer_list<int> block_bits) {
+  Block data{};
+  for (int bit : block_bits) data[size_t(bit / 8)] ^= uint8_t(1u << (bit % 8));
+  t.model().inject(t.model().map().location(kX), data, 0, t.cycle++);
+}
+
+Block with_bits(Block block, std::initializer_list<int> block_bits) {
+  for (int bit : block_bits) block[size_t(bit / 8)] ^= uint8_t(1u << (bit % 8));
+  return block;
+}
+
 const Case kCases[] = {
     {"read after B sees the write", false,
      [](Bench& t) {
@@ -130,6 +143,108 @@ const Case kCases[] = {
        t.ar(2, 6, kY);
        t.r(2, 6, pattern(2));
        t.r(2, 5, pattern(1));
+     }},
+    {"ECC: a word with one flipped bit reads corrected", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {70});
+       t.ar(1, 2, kX);
+       t.r(1, 2, pattern(1));
+     }},
+    {"ECC: a word with one flipped bit read uncorrected", true,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {70});
+       t.ar(1, 2, kX);
+       t.r(1, 2, with_bits(pattern(1), {70}));
+     }},
+    {"ECC: a word with two flipped bits reads SLVERR with the data as stored", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {130, 191});
+       t.ar(1, 2, kX);
+       t.r(1, 2, with_bits(pattern(1), {130, 191}), true, kRespSlvErr);
+     }},
+    {"ECC: a word with two flipped bits reads OKAY", true,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {130, 191});
+       t.ar(1, 2, kX);
+       t.r(1, 2, with_bits(pattern(1), {130, 191}));
+     }},
+    {"ECC: SLVERR with the uncorrectable word corrected", true,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {130, 131});
+       t.ar(1, 2, kX);
+       t.r(1, 2, pattern(1), true, kRespSlvErr);
+     }},
+    {"ECC: a partial write beside an uncorrectable word leaves it poisoned", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {3, 60});
+       auto p = t.write(2, 1, kX, {pattern(2)}, 0x0000ff0fu);
+       t.b(2, p);
+       t.ar(1, 2, kX);
+       t.r(1, 2, with_bits(merge(pattern(1), pattern(2), 0x0000ff0fu), {60}), true, kRespSlvErr);
+     }},
+    {"ECC: a poisoned word reads OKAY", true,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {3, 60});
+       auto p = t.write(2, 1, kX, {pattern(2)}, 0x0000ff0fu);
+       t.b(2, p);
+       t.ar(1, 2, kX);
+       t.r(1, 2, merge(pattern(1), pattern(2), 0x0000ff0fu));
+     }},
+    {"ECC: a partial write that covers the uncorrectable word heals it", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {3, 60});
+       auto p = t.write(2, 1, kX, {pattern(2)}, 0x00ff00ffu);
+       t.b(2, p);
+       t.ar(1, 2, kX);
+       t.r(1, 2, merge(pattern(1), pattern(2), 0x00ff00ffu));
+     }},
+    {"ECC: a partial write over a corrected word writes it back clean", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {200});
+       auto p = t.write(2, 1, kX, {pattern(2)}, 0x0000000fu);
+       t.b(2, p);
+       t.ar(1, 2, kX);
+       t.r(1, 2, merge(pattern(1), pattern(2), 0x0000000fu));
+       t.ar(3, 2, kX);
+       t.r(3, 2, merge(pattern(1), pattern(2), 0x0000000fu));
+     }},
+    {"ECC: a full write clears the flips", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {3, 60});
+       auto f = t.write(2, 1, kX, {pattern(2)});
+       t.b(2, f);
+       t.ar(1, 2, kX);
+       t.r(1, 2, pattern(2));
      }},
     {"read before B may miss the write", false,
      [](Bench& t) {
