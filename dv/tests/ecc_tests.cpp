@@ -521,7 +521,7 @@ class EccEnable : public EccTest {
 SBM_REGISTER_TEST("ecc_enable_input", EccEnable);
 
 // REGISTER HEADER AND TABLE OF THE ECC REGISTERS
-// Every ECC field is typed in from the register tables with its offset, bits, reset value and
+// Every ECC field but those of the patrol scrub is typed in from the register tables with its offset, bits, reset value and
 // access. Reset values are read before initialization with ecc_enable low, writable fields are
 // written and read back, read-only and unmapped addresses refuse writes, and the software header's
 // offsets and masks are compared where it defines them.
@@ -547,7 +547,6 @@ class EccRegisterTable : public EccTest {
         {"ECC_LOG_INFO.UE", 0x24c, 12, 1, 0, false},    {"ECC_LOG_INFO.SOURCE", 0x24c, 16, 2, 0, false},
         {"ECC_INJECT.FLIP", 0x250, 0, 8, 0, true},      {"ECC_INJECT.WORD", 0x250, 8, 2, 0, true},
         {"ECC_INJECT.PC", 0x250, 12, 1, 0, true},       {"ECC_INJECT.ARM", 0x250, 16, 1, 0, false},
-        {"SCRUB_INTERVAL.INTERVAL", 0x254, 0, 24, 0, true},
     };
     auto bits = [](unsigned lsb, unsigned width) { return uint32_t(((uint64_t(1) << width) - 1) << lsb); };
     std::set<uint32_t> offsets;
@@ -573,7 +572,7 @@ class EccRegisterTable : public EccTest {
       expect(h, (data & ~used(offset, false)) == 0, "register 0x%03x reads 0x%08x with reserved bits set", offset, data);
     }
     for (uint32_t c = 0; c < kNumPc; c++) {
-      for (uint32_t offset : {reg::kCntEccCe, reg::kCntEccUe, reg::kCntScrub, reg::kCntScrubWb}) {
+      for (uint32_t offset : {reg::kCntEccCe, reg::kCntEccUe}) {
         uint32_t data = 0;
         expect(h, !h.apb_read(offset + 16 * c, data), "counter at 0x%03x: read gave PSLVERR", offset + 16 * c);
         expect(h, data == 0, "counter at 0x%03x reads %u before any traffic", offset + 16 * c, data);
@@ -588,7 +587,6 @@ class EccRegisterTable : public EccTest {
     // Writable fields, all bits then reserved bits too, then back to reset
     const std::pair<uint32_t, uint32_t> writes[] = {
         {0x240, 0x00000031u}, {0x240, 0xffffffcfu}, {0x250, 0x000012a5u}, {0x250, 0xfffefcffu},
-        {0x254, 0x00a5a5a5u}, {0x254, 0xff5a5a5au},
     };
     for (const auto& write : writes) {
       bool error = h.apb_write(write.first, write.second);
@@ -597,7 +595,7 @@ class EccRegisterTable : public EccTest {
       expect(h, !error && data == want, "0x%03x: wrote 0x%08x (PSLVERR %d), reads 0x%08x, expected 0x%08x", write.first,
              write.second, error, data, want);
     }
-    for (uint32_t offset : {0x240u, 0x250u, 0x254u}) h.apb_write_ok(offset, 0);
+    for (uint32_t offset : {0x240u, 0x250u}) h.apb_write_ok(offset, 0);
 
     // ECC_STATUS is write-1-to-clear, the log is read-only, and the next two words are unmapped
     h.apb_write_ok(reg::kEccStatus, 0xffffffffu);
@@ -656,6 +654,39 @@ class EccRegisterTable : public EccTest {
   }
 };
 SBM_REGISTER_TEST("ecc_reg_header", EccRegisterTable);
+
+// SCRUB REGISTERS
+// SCRUB_INTERVAL resets to 0 and holds 24 bits, and the scrub counters read zero before any traffic
+// and refuse writes
+class EccScrubRegisters : public EccTest {
+ public:
+  EccScrubRegisters() { ecc_input_ = false; drain_at_end_ = false; }
+
+  void run(Harness& h) override {
+    uint32_t data = 1;
+    bool error = h.apb_read(reg::kScrubInterval, data);
+    expect(h, !error && data == 0, "SCRUB_INTERVAL after reset reads 0x%x (PSLVERR %d)", data, error);
+    for (uint32_t value : {0x00a5a5a5u, 0xff5a5a5au}) {
+      error = h.apb_write(reg::kScrubInterval, value);
+      bool read_error = h.apb_read(reg::kScrubInterval, data);
+      expect(h, !error && !read_error && data == (value & 0xffffffu),
+             "SCRUB_INTERVAL: wrote 0x%08x (PSLVERR %d), read 0x%08x (PSLVERR %d), expected 0x%08x", value, error, data,
+             read_error, value & 0xffffffu);
+    }
+    error = h.apb_write(reg::kScrubInterval, 0);
+    expect(h, !error && h.apb_read(reg::kScrubInterval) == 0, "SCRUB_INTERVAL not restored to 0 (PSLVERR %d)", error);
+    for (uint32_t c = 0; c < kNumPc; c++) {
+      for (uint32_t offset : {reg::kCntScrub, reg::kCntScrubWb}) {
+        error = h.apb_read(offset + 16 * c, data);
+        expect(h, !error && data == 0, "counter at 0x%03x reads %u before any traffic (PSLVERR %d)", offset + 16 * c,
+               data, error);
+        error = h.apb_write(offset + 16 * c, 0x1234);
+        expect(h, error, "counter at 0x%03x: write without PSLVERR", offset + 16 * c);
+      }
+    }
+  }
+};
+SBM_REGISTER_TEST("ecc_scrub_registers", EccScrubRegisters);
 
 // FULL WRITES THEN READS
 // Bursts of full beats from every port on random data, then reads of every block from other
