@@ -31,6 +31,7 @@ std::set<std::string>& duplicates() {
 
 constexpr unsigned kIdWidth = 6;
 constexpr unsigned kLenWidth = 8;
+
 }  // namespace
 
 bool TestRegistry::add(const std::string& name, TestFactory factory) {
@@ -172,6 +173,8 @@ void Harness::note(const char* format, ...) {
   printf("NOTE cycle %llu: %s\n", (unsigned long long)cycle_, buffer);
 }
 
+bool Harness::irq() { return top_->irq; }
+
 void Harness::set_budget(uint64_t cycles) { budget_end_ = cycle_ + cycles; }
 
 bool Harness::write_cover(const std::string& path) const { return cover_->write(path); }
@@ -210,7 +213,7 @@ void Harness::drive_reset_inputs() {
   };
   auto random32 = [&random_bits] { return random_bits(32); };
   top.init_auto_start = rng_() & 1;
-  top.ecc_enable = 0;
+  top.ecc_enable = ecc_enable_;
   top.axi_awvalid = random_bits(kNumPorts);
   top.axi_wvalid = random_bits(kNumPorts);
   top.axi_arvalid = random_bits(kNumPorts);
@@ -238,6 +241,7 @@ void Harness::drive_reset_inputs() {
     top.axi_wdata[word] = random32();
     top.dfi_rddata[word] = random32();
   }
+  for (int word = 0; word < 4; word++) top.dfi_rddata_ecc[word] = random32();
   top.port_urgent = random_bits(kNumPorts);
   top.apb_psel = rng_() & 1;
   top.apb_penable = rng_() & 1;
@@ -252,7 +256,7 @@ void Harness::drive_reset_inputs() {
 void Harness::drive_inputs() {
   Vsbm_top& top = *top_;
   top.init_auto_start = init_auto_start_;
-  top.ecc_enable = 0;
+  top.ecc_enable = ecc_enable_;
   top.port_urgent = port_urgent_;
 
   for (int port = 0; port < kNumPorts; port++) {
@@ -312,6 +316,7 @@ void Harness::check_reset_outputs() {
   expect_zero("dfi_row_cmd", top.dfi_row_cmd);
   expect_zero("dfi_col_cmd", top.dfi_col_cmd);
   expect_zero("dfi_wrdata_en", top.dfi_wrdata_en);
+  expect_zero("irq", top.irq);
 }
 
 void Harness::sample_outputs() {
@@ -356,9 +361,11 @@ void Harness::sample_outputs() {
         uint8_t value = phy.rddata_valid[pc][phase] ? phy.rddata[pc][phase][byte] : uint8_t(rng_());
         set_byte(top.dfi_rddata, lane * 128 + byte * 8, value);
       }
+      // Outside ECC mode the check-bit lanes carry noise, which the controller must ignore
+      uint16_t checks = phy.rddata_ecc_valid[pc][phase] ? phy.rddata_ecc[pc][phase] : uint16_t(rng_());
+      set_field(top.dfi_rddata_ecc, lane * 16, 16, checks);
     }
   }
-  for (int word = 0; word < 4; word++) top.dfi_rddata_ecc[word] = 0;
   top.eval();
 
   if (in_reset_) {
@@ -463,6 +470,8 @@ void Harness::reset(int cycles) {
   in_reset_ = true;
   release_count_ = 0;
   init_done_seen_ = false;
+  ecc_en_ = ecc_enable_;
+  follow_ecc_bit();
   for (auto& master : masters_) master->flush();
   apb_->flush();
   for (Listener* listener : listeners_) listener->on_reset(cycle_);
@@ -484,6 +493,10 @@ bool Harness::apb_write(uint32_t addr, uint32_t data) {
     step();
   }
   for (Listener* listener : listeners_) listener->on_apb(cycle_ - 1, true, addr, data, apb_->slverr());
+  if ((addr & 0xffc) == reg::kEccCtrl && !apb_->slverr()) {
+    ecc_en_ = data & reg::kEccCtrlEn;
+    follow_ecc_bit();
+  }
   return apb_->slverr();
 }
 
@@ -556,6 +569,32 @@ bool Harness::wait_init_done(uint64_t max_cycles) {
   return false;
 }
 
+// The ECC mode bit of the default table follows ECC_CTRL.EN, so it is left out of the comparison.
+// A table that differs from the default elsewhere was written by the test and keeps the bit as
+// written.
+bool Harness::default_table() const {
+  InitTable reset_table = default_init_table();
+  for (int entry = 0; entry < kInitEntries; entry++) {
+    const InitEntry& a = init_table_[entry];
+    const InitEntry& b = reset_table[entry];
+    uint16_t ignored = entry == kEccInitEntry ? uint16_t(1u << kEccModeBit) : 0;
+    if (a.command != b.command || a.pc_mask != b.pc_mask || a.bank != b.bank || a.last != b.last ||
+        (a.addr & ~ignored) != (b.addr & ~ignored) || a.wait_ck != b.wait_ck) {
+      return false;
+    }
+  }
+  return true;
+}
+
+void Harness::follow_ecc_bit() {
+  uint16_t bit = uint16_t(1u << kEccModeBit);
+  uint16_t& addr = init_table_[kEccInitEntry].addr;
+  uint16_t followed = uint16_t((addr & ~bit) | (ecc_en_ ? bit : 0));
+  if (!default_table() || followed == addr) return;
+  addr = followed;
+  dram_->configure(timing_, refresh_, init_table_);
+}
+
 void Harness::init() { init(timing_, refresh_); }
 
 // Registers hold their reset values here, so only what differs from them is written.
@@ -573,15 +612,11 @@ void Harness::init(const Timing& timing, const RefreshConfig& refresh) {
   }
   refresh_ = refresh;
 
-  InitTable reset_table = default_init_table();
-  bool table_changed = false;
-  for (int entry = 0; entry < kInitEntries; entry++) {
-    const InitEntry& a = init_table_[entry];
-    const InitEntry& b = reset_table[entry];
-    table_changed |= a.command != b.command || a.pc_mask != b.pc_mask || a.bank != b.bank || a.last != b.last ||
-                     a.addr != b.addr || a.wait_ck != b.wait_ck;
+  if (default_table()) {
+    follow_ecc_bit();
+  } else {
+    program_init_table(init_table_);
   }
-  if (table_changed) program_init_table(init_table_);
 
   dram_->configure(timing_, refresh_, init_table_);
   start_init();
