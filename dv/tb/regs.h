@@ -26,6 +26,7 @@ constexpr uint32_t kCntCycleHi = 0x204;
 constexpr uint32_t kCntBypass = 0x210;  // + 16c
 constexpr uint32_t kCntDisable = 0x214; // + 16c
 constexpr uint32_t kCntBusy = 0x218;    // + 16c
+constexpr uint32_t kCntHoldPre = 0x21c; // + 16c
 constexpr uint32_t kCntAct = 0x400;     // + 64c + 4b
 constexpr uint32_t kCntHit = 0x500;     // + 64c + 4b
 
@@ -46,8 +47,14 @@ constexpr uint32_t kModeClosed = 0;
 constexpr uint32_t kModeAdaptive = 1;
 constexpr uint32_t kModeOpen = 2;
 
-inline uint32_t policy(uint32_t mode, uint32_t bypass_limit) { return (mode & 3) | (bypass_limit & 15) << 4; }
+constexpr uint32_t kHoldReset = 16;
+
+// HOLD keeps its reset value unless a test names one
+inline uint32_t policy(uint32_t mode, uint32_t bypass_limit, uint32_t hold = kHoldReset) {
+  return (mode & 3) | (bypass_limit & 15) << 4 | (hold & 63) << 8;
+}
 inline uint32_t policy_bypass_limit(uint32_t value) { return (value >> 4) & 15; }
+inline uint32_t policy_hold(uint32_t value) { return (value >> 8) & 63; }
 inline uint32_t watermark(uint32_t low, uint32_t high) { return (low & 127) | (high & 127) << 8; }
 inline uint32_t batch(uint32_t min_read, uint32_t max_write) { return (min_read & 127) | (max_write & 127) << 8; }
 inline uint32_t refresh(bool all_bank, uint32_t postpone, uint32_t pullin) {

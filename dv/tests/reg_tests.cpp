@@ -40,7 +40,7 @@ class RegAccess : public RegisterTest {
     // Value rules
     expect_rejected(h, reg::kPolicy, reg::policy(3, 8));
     expect_rejected(h, reg::kPolicy, reg::policy(1, 0));
-    expect_written(h, reg::kPolicy, 0xfffffff2u, 0x000000f2u);
+    expect_written(h, reg::kPolicy, 0xfffffff2u, 0x00003ff2u);
     expect_written(h, reg::kPolicy, reg::policy(1, 8), reg::policy(1, 8));
     expect_rejected(h, reg::kWatermark, reg::watermark(48, 48));
     expect_rejected(h, reg::kWatermark, reg::watermark(50, 48));
@@ -96,10 +96,12 @@ class RegAccess : public RegisterTest {
     expect_rejected(h, reg::kCntCycleLo, 0);
     expect_rejected(h, reg::kCntAct + 4, 0);
     expect_rejected(h, reg::kCntHit + 64 + 60, 0);
+    expect_rejected(h, reg::kCntHoldPre, 0);
+    expect_rejected(h, reg::kCntHoldPre + 16, 0);
 
     // Unmapped addresses
     for (uint32_t addr : {0x00cu, 0x02cu, 0x03cu, 0x09cu, 0x0bcu, 0x0dcu, 0x0f4u, 0x0fcu, 0x180u, 0x1fcu, 0x208u,
-                          0x20cu, 0x21cu, 0x22cu, 0x230u, 0x3fcu, 0x480u, 0x4fcu, 0x580u, 0xffcu}) {
+                          0x20cu, 0x230u, 0x3fcu, 0x480u, 0x4fcu, 0x580u, 0xffcu}) {
       uint32_t data = 0xdeadbeefu;
       bool error = h.apb_read(addr, data);
       expect(h, error && data == 0, "read of unmapped 0x%03x: PSLVERR %d, data 0x%x", addr, error, data);

@@ -117,7 +117,7 @@ class RegisterReset : public Test {
     }
 
     // Unmapped addresses give PSLVERR and read 0
-    for (uint32_t addr : {0x00cu, 0x09cu, 0x0bcu, 0x21cu, 0x22cu, 0xffcu}) {
+    for (uint32_t addr : {0x00cu, 0x09cu, 0x0bcu, 0x20cu, 0x230u, 0xffcu}) {
       uint32_t data = 0;
       if (!h.apb_read(addr, data)) h.error("read of unmapped 0x%03x without PSLVERR", addr);
       if (data) h.error("read of unmapped 0x%03x returned 0x%x", addr, data);
