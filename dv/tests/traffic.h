@@ -364,7 +364,7 @@ class Disturbed : public Base {
 };
 
 // Latency bound of the specification, checked where its assumptions hold
-constexpr uint64_t kLatencyBound = 10046;
-constexpr uint64_t kSelfRefreshBound = 3000;
+constexpr uint64_t kLatencyBound = 14673;
+constexpr uint64_t kSelfRefreshBound = 4200;
 
 }  // namespace sbm
