@@ -94,6 +94,7 @@ class PerfStream : public TargetTest {
     unloaded(h);
     runs_ = 1;
     account_.set_queue_delay(hit_.to_column);
+    account_.set_hold(hold_);
 
     uint64_t seed = h.seed();
     Window window = measure(h, reg::kModeAdaptive, 8, [seed](int p) { return streaming_reads(seed, p); });
@@ -105,17 +106,32 @@ class PerfStream : public TargetTest {
     expect(h, busy >= 0.85, "target 1 missed: %.2f%% of DFI data phases busy, required at least 85%%", 100 * busy);
 
     // Latency against the budget of 32 beats per port at 0.85 beats per cycle
-    h.note("unloaded read latency: page miss %llu cycles (RD after %llu), page hit %llu cycles (RD after %llu)",
+    h.note("unloaded read latency, AR handshake to first R beat: page miss %llu cycles (RD after %llu), page hit "
+           "%llu cycles (RD after %llu)",
            (unsigned long long)miss_.total, (unsigned long long)miss_.to_column, (unsigned long long)hit_.total,
            (unsigned long long)hit_.to_column);
-    h.note("loaded read latency in the window: mean %.1f cycles over %llu beats, budget 37.6 cycles",
-           latency_.window_mean(), (unsigned long long)window.read_beats);
-    h.note("read beats per port, mean in the window: %.1f before the queue, %.1f queued, %.1f issued, not yet on R",
-           account_.waiting(0), account_.waiting(1), account_.waiting(2));
-    h.note("activates in the window: %llu, %.1f columns per activate, %llu reopen the row last closed in their bank",
+    h.note("loaded read latency in the window, AR to R handshake over every beat: mean %.1f cycles over %llu beats, "
+           "budget %.1f cycles",
+           latency_.window_mean(), (unsigned long long)window.read_beats, kStreamBudget);
+    h.note("read beats per port, mean in the window: %.1f before the queue, %.1f queued, %.1f after RD and not yet "
+           "on R", account_.waiting(0), account_.waiting(1), account_.waiting(2));
+    h.note("queue entry is not seen at the ports, so a beat counts as queued from its split cycle plus the unloaded "
+           "page-hit delay from AR to RD (%llu cycles), with one beat split per port and cycle",
+           (unsigned long long)hit_.to_column);
+    h.note("activates in the window: %llu, %.1f columns per activate, %llu reopen the row last closed in their bank "
+           "(%llu inside a pair of bursts, %llu across pairs)",
            (unsigned long long)window.activates,
            double(account_.columns(0) + account_.columns(1)) / double(std::max<uint64_t>(window.activates, 1)),
-           (unsigned long long)account_.reopened());
+           (unsigned long long)account_.reopened(), (unsigned long long)account_.reopened_in_pair(),
+           (unsigned long long)account_.reopened_across());
+    uint64_t hold_precharges = 0;
+    for (int pc = 0; pc < kNumPc; pc++) hold_precharges += uint32_t(h.apb_read(reg::kCntHoldPre + 16 * pc) - hold_pre_[pc]);
+    h.note("PREs from expired holds in the window, CNT_HOLD_PRE of both pseudo-channels: %llu (read just after the "
+           "window, so a few may fall after it)", (unsigned long long)hold_precharges);
+    h.note("explicit PREs in the window seen on the DFI: %llu before a refresh of their bank, %llu others, %llu of them "
+           "at least HOLD (%llu cycles) after the bank's last column, mean gap %.1f cycles",
+           (unsigned long long)account_.precharges_refresh(), (unsigned long long)account_.precharges_other(),
+           (unsigned long long)account_.precharges_held(), (unsigned long long)hold_, account_.precharge_gap_mean());
 
     // Column rate and idle slots per pseudo-channel
     for (int pc = 0; pc < kNumPc; pc++) {
@@ -195,7 +211,10 @@ class PerfStream : public TargetTest {
     account_.set_map(map_);
   }
 
-  void window_started(Harness&) override {
+  // The two counter reads take the first cycles of the window, in which the ports keep their queued
+  // bursts but queue no new ones
+  void window_started(Harness& h) override {
+    for (int pc = 0; pc < kNumPc; pc++) hold_pre_[pc] = h.apb_read(reg::kCntHoldPre + 16 * pc);
     account_.restart();
     account_.set_enabled(true);
   }
@@ -203,6 +222,8 @@ class PerfStream : public TargetTest {
   void stepped(Harness& h) override { account_.close_cycle(h.cycle() - 1); }
 
   IdleAccount account_;
+  uint64_t hold_ = kHoldDefault;
+  uint32_t hold_pre_[kNumPc] = {};
   uint64_t return_[6] = {};
   Single miss_;
   Single hit_;

@@ -444,7 +444,8 @@ void IdleAccount::restart() {
     std::fill(idle_[pc], idle_[pc] + kCauses, 0);
     columns_[pc] = 0;
   }
-  cycles_ = unmatched_ = reopened_ = 0;
+  cycles_ = unmatched_ = reopened_ = reopened_pair_ = reopened_across_ = 0;
+  pre_refresh_ = pre_other_ = pre_held_ = pre_gap_sum_ = 0;
   std::fill(waiting_, waiting_ + 3, 0);
 }
 
@@ -466,7 +467,7 @@ void IdleAccount::on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) {
   if (expected_response(burst.address) != kRespOkay) return;
   for (unsigned beat = 0; beat <= burst.address.len; beat++) {
     uint32_t location = map_.location(beat_address(burst.address, beat));
-    pending_[location_pc(location)][location].push_back(Beat{split + beat + queue_delay_, port});
+    pending_[location_pc(location)][location].push_back(Beat{split + beat + queue_delay_, port, beat_address(burst.address, beat)});
   }
 }
 
@@ -481,6 +482,28 @@ void IdleAccount::advance(uint64_t cycle) {
   slot_cycle_ = cycle;
 }
 
+void IdleAccount::close_row(BankState& bank) {
+  if (bank.row >= 0) {
+    bank.closed_port = bank.last_port;
+    bank.closed_addr = bank.last_addr;
+  }
+  bank.row = -1;
+  bank.reopening = false;
+}
+
+void IdleAccount::settle_precharge(BankState& bank, bool refresh) {
+  if (!bank.precharge_open) return;
+  bank.precharge_open = false;
+  if (!enabled_) return;
+  if (refresh) {
+    pre_refresh_++;
+    return;
+  }
+  pre_other_++;
+  pre_gap_sum_ += bank.precharge_gap;
+  if (hold_ && bank.precharge_gap >= hold_) pre_held_++;
+}
+
 void IdleAccount::on_dram_cmd(const DramCommand& command) {
   if (command.pc < 0) return;
   advance(command.cycle);
@@ -488,34 +511,47 @@ void IdleAccount::on_dram_cmd(const DramCommand& command) {
   BankState* banks = banks_[command.pc];
   int64_t ck = int64_t(command.ck);
   switch (command.op) {
-    case DramOp::kAct:
-      if (enabled_ && banks[command.bank].last_row == command.row) reopened_++;
-      banks[command.bank].row = command.row;
-      banks[command.bank].last_row = command.row;
-      banks[command.bank].activate = ck;
+    case DramOp::kAct: {
+      BankState& bank = banks[command.bank];
+      settle_precharge(bank, false);
+      bank.reopening = bank.last_row == command.row;
+      if (enabled_ && bank.reopening) reopened_++;
+      bank.row = command.row;
+      bank.last_row = command.row;
+      bank.activate = ck;
       break;
-    case DramOp::kPre:
-      banks[command.bank].row = -1;
+    }
+    case DramOp::kPre: {
+      BankState& bank = banks[command.bank];
+      settle_precharge(bank, false);
+      close_row(bank);
+      bank.precharge_open = true;
+      bank.precharge_gap = command.cycle - bank.last_column;
       break;
+    }
     case DramOp::kPrea:
-      for (int bank = 0; bank < kNumBanks; bank++) banks[bank].row = -1;
+      for (int bank = 0; bank < kNumBanks; bank++) close_row(banks[bank]);
       break;
     case DramOp::kRefPb:
-      banks[command.bank].row = -1;
+      settle_precharge(banks[command.bank], true);
+      close_row(banks[command.bank]);
       banks[command.bank].refresh_end = ck + timing.rfc_pb;
       break;
     case DramOp::kRefAb:
       for (int bank = 0; bank < kNumBanks; bank++) {
-        banks[bank].row = -1;
+        settle_precharge(banks[bank], true);
+        close_row(banks[bank]);
         banks[bank].refresh_end = ck + timing.rfc_ab;
       }
       break;
     case DramOp::kRd:
     case DramOp::kWr: {
+      BankState& bank = banks[command.bank];
       Column& column = slots_[command.pc][((command.phase - command.pc) / 2) & 1];
       column.valid = true;
       column.write = command.op == DramOp::kWr;
       column.group = bank_group(command.bank);
+      bank.last_column = command.cycle;
       if (column.write) {
         last_write_ck_[command.pc] = ck;
       } else {
@@ -526,13 +562,21 @@ void IdleAccount::on_dram_cmd(const DramCommand& command) {
         if (found == pending_[command.pc].end()) {
           if (enabled_) unmatched_++;
         } else {
-          column.port = found->second.front().port;
+          const Beat& beat = found->second.front();
+          column.port = beat.port;
+          if (bank.reopening && enabled_) {
+            bool pair = beat.port == bank.closed_port && (beat.addr >> 9) == (bank.closed_addr >> 9);
+            (pair ? reopened_pair_ : reopened_across_)++;
+          }
+          bank.reopening = false;
+          bank.last_port = beat.port;
+          bank.last_addr = beat.addr;
           issued_++;
           found->second.pop_front();
           if (found->second.empty()) pending_[command.pc].erase(found);
         }
       }
-      if (command.ap) banks[command.bank].row = -1;
+      if (command.ap) close_row(bank);
       break;
     }
     default:

@@ -194,6 +194,19 @@ class IdleAccount : public Listener {
   uint64_t reopened() const { return reopened_; }   // ACTs to the row last closed in their bank
   uint64_t last_read_cycle() const { return last_read_cycle_; }
 
+  // A reopening ACT is inside a pair when its first RD and the last RD before the close belong to
+  // one port and one aligned 512-byte pair of bursts, and across pairs otherwise.
+  uint64_t reopened_in_pair() const { return reopened_pair_; }
+  uint64_t reopened_across() const { return reopened_across_; }
+
+  // Explicit PREs, split by what follows them on their bank: a REFPB, or an ACT (or nothing). The
+  // gap is counted from the bank's last column, so a held page shows as a gap of at least its hold.
+  void set_hold(uint64_t cycles) { hold_ = cycles; }
+  uint64_t precharges_refresh() const { return pre_refresh_; }
+  uint64_t precharges_other() const { return pre_other_; }
+  uint64_t precharges_held() const { return pre_held_; }   // other PREs at least the hold after the column
+  double precharge_gap_mean() const { return pre_other_ ? double(pre_gap_sum_) / double(pre_other_) : 0; }
+
   void on_reset(uint64_t cycle) override;
   void on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) override;
   void on_dram_cmd(const DramCommand& command) override;
@@ -207,6 +220,7 @@ class IdleAccount : public Listener {
   struct Beat {
     uint64_t visible;
     int port;
+    uint32_t addr;
   };
   struct Column {
     bool valid = false;
@@ -219,8 +233,18 @@ class IdleAccount : public Listener {
     int last_row = -1;
     int64_t activate = 0;
     int64_t refresh_end = 0;
+    int last_port = -1;             // beat of the last RD
+    uint32_t last_addr = 0;
+    uint64_t last_column = 0;
+    bool reopening = false;         // ACT to last_row, waiting for its first RD
+    int closed_port = -1;           // beat of the last RD before the close
+    uint32_t closed_addr = 0;
+    bool precharge_open = false;    // explicit PRE not yet followed by a row command
+    uint64_t precharge_gap = 0;
   };
   void advance(uint64_t cycle);
+  void close_row(BankState& bank);
+  void settle_precharge(BankState& bank, bool refresh);
   int classify(int pc, int slot, uint64_t cycle) const;
 
   Harness* harness_ = nullptr;
@@ -239,6 +263,13 @@ class IdleAccount : public Listener {
   uint64_t cycles_ = 0;
   uint64_t unmatched_ = 0;
   uint64_t reopened_ = 0;
+  uint64_t reopened_pair_ = 0;
+  uint64_t reopened_across_ = 0;
+  uint64_t hold_ = 0;
+  uint64_t pre_refresh_ = 0;
+  uint64_t pre_other_ = 0;
+  uint64_t pre_held_ = 0;
+  uint64_t pre_gap_sum_ = 0;
   uint64_t last_read_cycle_ = 0;
   int64_t issued_ = 0;          // RD seen, R not yet
   uint64_t waiting_[3] = {};
@@ -365,6 +396,11 @@ class Disturbed : public Base {
 
 // Latency bound of the specification, checked where its assumptions hold
 constexpr uint64_t kLatencyBound = 14673;
+
+// Streaming read path: the loaded mean latency over every beat that 85% needs under the cap of 32
+// beats per port
+constexpr double kStreamBudget = 33.5;
+constexpr uint64_t kHoldDefault = reg::kHoldReset;
 constexpr uint64_t kSelfRefreshBound = 4200;
 
 }  // namespace sbm
