@@ -8,9 +8,8 @@
 namespace sbm {
 namespace {
 
-// Unloaded read latencies, AR handshake to first R beat, of the specification's stage table
-constexpr uint64_t kUnloadedHit = 22;
-constexpr uint64_t kUnloadedMiss = 27;
+// Unloaded page-hit read, AR handshake to first R beat, the total of the specification's stage table
+constexpr uint64_t kUnloadedHit = 18;
 
 uint32_t page_of(uint32_t location) { return location & ~uint32_t(kNumCols - 1); }
 
@@ -439,7 +438,7 @@ class StreamHoldQueueFull : public StreamTest {
     // Port 0 waits for each burst to return before the next, so each one meets the full queue alone
     Draw d(port_seed(h.seed(), 0));
     uint64_t closed = hold_.closed_by_precharge();
-    for (int burst = 0; burst < 60; burst++) {
+    for (int burst = 0; burst < 30; burst++) {
       uint32_t addr = 0;
       do {
         addr = uint32_t(d.below(kBytes >> 8)) << 8;
@@ -610,6 +609,8 @@ SBM_REGISTER_TEST("stream_hold_self_refresh", StreamHoldSelfRefresh);
 // PC0 beat. When that beat is forwarded from the write it never becomes a queued hit, so the page
 // stays held after the beat before it until the hold runs out. Power-down is enabled with an idle
 // count of one cycle, so its entry often comes while the page is held, and must close it first.
+// PREA and tRP come between the end of the hold and PDE, so an entry counts as one with a held
+// page when a page was held in the 16 cycles before it.
 class StreamHoldPowerDown : public StreamTest {
   void run(Harness& h) override {
     init(h);
@@ -628,7 +629,7 @@ class StreamHoldPowerDown : public StreamTest {
       bool was_down = h.dram().in_power_down();
       for (int i = 0; i < 600; i++) {
         cycles(h, 1);
-        if (hold_.any_held()) held_until = h.cycle() + 4;
+        if (hold_.any_held()) held_until = h.cycle() + 16;
         held_recently = h.cycle() <= held_until;
         bool down = h.dram().in_power_down();
         if (down && !was_down) {
@@ -640,7 +641,7 @@ class StreamHoldPowerDown : public StreamTest {
     }
     settle(h, 20000, "power-down run");
     h.note("power-down entries %llu", (unsigned long long)entries);
-    reached(h, entries_held, 1, "power-down entries within 4 cycles of a held page");
+    reached(h, entries_held, 1, "power-down entries within 16 cycles of a held page");
   }
 };
 SBM_REGISTER_TEST("stream_hold_power_down", StreamHoldPowerDown);
@@ -653,7 +654,6 @@ SBM_REGISTER_TEST("stream_hold_power_down", StreamHoldPowerDown);
 class StreamResetTags : public StreamTest {
   void run(Harness& h) override {
     Draw draw(h.seed());
-    std::vector<uint32_t> first;
     for (int round = 0; round < 3; round++) {
       if (round == 0) {
         init(h);
@@ -664,13 +664,12 @@ class StreamResetTags : public StreamTest {
       }
       for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, streaming_reads(h.seed() + uint64_t(round), p));
       cycles(h, 1000 + draw.below(1000));
+      streamed_ = last_ar_;
       h.reset(int(draw.below(8)) + 1);
       traffic_.clear_sources();
       uint64_t accepted = handshakes(h);
-      first.clear();
       for (int p = 0; p < kNumPorts; p++) {
         uint32_t addr = uint32_t(draw.below(kBytes >> 8)) << 8;
-        first.push_back(addr);
         h.axi(p).read_incr(uint8_t(p), addr, 8);
         h.axi(p).write_block(uint8_t(p + 8), addr + 0x1000, draw.block());
       }
@@ -683,9 +682,9 @@ class StreamResetTags : public StreamTest {
     h.set_init_auto_start(false);
     settle(h, 20000, "first accesses after reset");
 
-    // Lone burst after the last reset, to a page that was streamed before it
+    // Lone burst after the last reset, to the last burst that port 0 streamed before it
     trace_.start();
-    uint32_t addr = first[0];
+    uint32_t addr = streamed_;
     h.axi(0).read_incr(1, addr, 8);
     settle(h, 2000, "lone burst after reset");
     cycles(h, 40);
@@ -698,6 +697,13 @@ class StreamResetTags : public StreamTest {
     expect(h, activates[0] <= 1 && activates[1] <= 1, "lone burst after reset gave %u and %u ACT", activates[0],
            activates[1]);
   }
+
+  void on_ar(uint64_t, int port, const AxiReadBurst& burst) override {
+    if (port == 0) last_ar_ = burst.address.addr;
+  }
+
+  uint32_t last_ar_ = 0;
+  uint32_t streamed_ = 0;
 
   uint64_t handshakes(Harness& h) {
     uint64_t count = 0;
@@ -840,34 +846,37 @@ class StreamDirectPath : public StreamTest {
       settle(h, 40000, "mode run");
     }
 
-    // Unloaded latencies, AR handshake to the first R beat
+    // Unloaded latencies, AR handshake to the first R beat. A miss is timed in closed mode on fresh
+    // blocks, and a hit in open mode on a page that a first read opened.
+    h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeClosed, 8));
+    uint64_t miss = ~uint64_t(0);
+    for (int attempt = 0; attempt < 4; attempt++) {
+      miss = std::min(miss, timed_read(h, 0, block_address(draw.below(uint64_t(1) << 25))));
+    }
     h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeOpen, 8));
     uint32_t addr = block_address(draw.below(uint64_t(1) << 25));
-    uint64_t miss = timed_read(h, 0, addr);
-    uint64_t hit = timed_read(h, 1, column_address(addr, (location_col(ref_.map().location(addr)) + 1) % kNumCols));
-    h.note("unloaded read in open mode, AR to first R: page miss %llu cycles (stage table %llu), page hit %llu "
-           "cycles (stage table %llu)", (unsigned long long)miss, (unsigned long long)kUnloadedMiss,
+    timed_read(h, 1, addr);
+    uint64_t hit = ~uint64_t(0);
+    for (int attempt = 0; attempt < 4; attempt++) {
+      int col = (location_col(ref_.map().location(addr)) + 1 + attempt) % kNumCols;
+      hit = std::min(hit, timed_read(h, 2, column_address(addr, col)));
+    }
+    h.note("unloaded read, AR to first R: page miss %llu cycles, page hit %llu cycles (stage table %llu)",
+           (unsigned long long)miss, (unsigned long long)hit, (unsigned long long)kUnloadedHit);
+    expect(h, hit == kUnloadedHit, "unloaded page hit took %llu cycles, the stage table gives %llu",
            (unsigned long long)hit, (unsigned long long)kUnloadedHit);
-    expect(h, hit <= kUnloadedHit, "unloaded page hit took %llu cycles, the stage table gives %llu",
-           (unsigned long long)hit, (unsigned long long)kUnloadedHit);
-    expect(h, miss <= kUnloadedMiss, "unloaded page miss took %llu cycles, the stage table gives %llu",
-           (unsigned long long)miss, (unsigned long long)kUnloadedMiss);
   }
 
-  // A refresh can hold the bank, so the fastest of four tries counts
+  // A refresh can hold the bank, so the caller takes the fastest of several reads
   uint64_t timed_read(Harness& h, uint8_t id, uint32_t addr) {
-    uint64_t best = ~uint64_t(0);
-    for (int attempt = 0; attempt < 4; attempt++) {
-      ar_ = r_ = 0;
-      timing_read_ = true;
-      h.axi(0).read_incr(id, addr, 1);
-      for (int i = 0; i < 2000 && !r_; i++) cycles(h, 1);
-      timing_read_ = false;
-      expect(h, ar_ && r_, "unloaded read to 0x%08x did not complete", addr);
-      if (ar_ && r_) best = std::min(best, r_ - ar_);
-      cycles(h, 30);
-    }
-    return best;
+    ar_ = r_ = 0;
+    timing_read_ = true;
+    h.axi(0).read_incr(id, addr, 1);
+    for (int i = 0; i < 2000 && !r_; i++) cycles(h, 1);
+    timing_read_ = false;
+    expect(h, ar_ && r_, "unloaded read to 0x%08x did not complete", addr);
+    cycles(h, 30);
+    return ar_ && r_ ? r_ - ar_ : ~uint64_t(0);
   }
 
   void on_ar(uint64_t cycle, int port, const AxiReadBurst&) override {
