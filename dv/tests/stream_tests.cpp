@@ -682,6 +682,9 @@ class StreamResetTags : public StreamTest {
     h.set_init_auto_start(false);
     settle(h, 20000, "first accesses after reset");
 
+    // A write sends its B from the queue, so queued writes are given time to reach the DRAM
+    cycles(h, 500);
+
     // Lone burst after the last reset, to the last burst that port 0 streamed before it
     trace_.start();
     uint32_t addr = streamed_;
