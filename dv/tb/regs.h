@@ -47,10 +47,9 @@ constexpr uint32_t kModeClosed = 0;
 constexpr uint32_t kModeAdaptive = 1;
 constexpr uint32_t kModeOpen = 2;
 
-constexpr uint32_t kHoldReset = 16;
+constexpr uint32_t kPolicyHoldReset = 16;
 
-// HOLD keeps its reset value unless a test names one
-inline uint32_t policy(uint32_t mode, uint32_t bypass_limit, uint32_t hold = kHoldReset) {
+inline uint32_t policy(uint32_t mode, uint32_t bypass_limit, uint32_t hold = kPolicyHoldReset) {
   return (mode & 3) | (bypass_limit & 15) << 4 | (hold & 63) << 8;
 }
 inline uint32_t policy_bypass_limit(uint32_t value) { return (value >> 4) & 15; }

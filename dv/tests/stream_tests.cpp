@@ -113,7 +113,7 @@ class HoldChecker : public Listener {
       std::fill(after_pre_[pc], after_pre_[pc] + kNumBanks, false);
     }
     mode_ = reg::kModeAdaptive;
-    hold_ = reg::kHoldReset;
+    hold_ = reg::kPolicyHoldReset;
     changed_ = cycle;
   }
 
@@ -278,7 +278,7 @@ class HoldChecker : public Listener {
 
   Harness* harness_ = nullptr;
   AddressMap map_ = AddressMap::defaults();
-  uint64_t hold_ = reg::kHoldReset;
+  uint64_t hold_ = reg::kPolicyHoldReset;
   uint32_t mode_ = reg::kModeAdaptive;
   uint64_t changed_ = 0;                     // first cycle of the last POLICY change
   std::map<uint32_t, Accesses> accesses_;    // by location

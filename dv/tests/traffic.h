@@ -170,6 +170,11 @@ class DfiMonitor : public Listener {
   int open_row_[kNumPc][kNumBanks];
 };
 
+// Streaming read path: the loaded mean latency over every beat that 85% needs under the cap of 32
+// beats per port, and the reset value of the page hold
+constexpr double kStreamBudget = 33.5;
+constexpr uint64_t kHoldDefault = reg::kPolicyHoldReset;
+
 // IDLE COLUMN SLOTS
 // A pseudo-channel has two column slots per cycle, and each slot without a RD or WR is given one
 // cause from what the ports and the DFI show. A read beat counts as queued once the unloaded delay
@@ -397,10 +402,6 @@ class Disturbed : public Base {
 // Latency bound of the specification, checked where its assumptions hold
 constexpr uint64_t kLatencyBound = 14673;
 
-// Streaming read path: the loaded mean latency over every beat that 85% needs under the cap of 32
-// beats per port
-constexpr double kStreamBudget = 33.5;
-constexpr uint64_t kHoldDefault = reg::kHoldReset;
 constexpr uint64_t kSelfRefreshBound = 4200;
 
 }  // namespace sbm
