@@ -462,6 +462,8 @@ SBM_REGISTER_TEST("stream_hold_queue_full", StreamHoldQueueFull);
 // often while the page is held. With BYPASS_LIMIT 1 the younger beats of port 0 may pass each
 // port 3 read at most once, and the bank must then close for it.
 class StreamHoldBypassLimit : public StreamTest {
+  static constexpr int kVictims = 120;
+
   void run(Harness& h) override {
     h.add_listener(&bypass_);
     bypass_.attach(h, dfi_);
@@ -482,19 +484,19 @@ class StreamHoldBypassLimit : public StreamTest {
       return true;
     });
     auto d3 = std::make_shared<Draw>(port_seed(h.seed(), 3));
-    auto left = std::make_shared<int>(60);
+    auto left = std::make_shared<int>(kVictims);
     traffic_.set_source(3, [=](Access& access) {
       if ((*left)-- <= 0) return false;
       int other = int(d3->below(kNumRows - 1));
       if (other >= row) other++;
       access = read_access(uint8_t(d3->below(kIdCount)), page_address(0, bank, other, int(d3->below(kNumCols))));
-      access.gap = 150 + unsigned(d3->below(150));
+      access.gap = 75 + unsigned(d3->below(75));
       return true;
     });
 
     uint64_t during_hold = 0;
     uint64_t accepted = h.axi(3).ar_count();
-    for (int i = 0; i < 60 * 300 + 2000; i++) {
+    for (int i = 0; i < kVictims * 150 + 2000; i++) {
       cycles(h, 1);
       if (h.axi(3).ar_count() != accepted) {
         accepted = h.axi(3).ar_count();
@@ -505,7 +507,8 @@ class StreamHoldBypassLimit : public StreamTest {
     settle(h, 20000, "bypass run");
     h.note("port 3 reads: %llu matched to their RD, most younger hits before one %u (limit 1)",
            (unsigned long long)bypass_.checked(), bypass_.worst());
-    expect(h, bypass_.checked() >= 50, "only %llu port 3 reads matched to their RD", (unsigned long long)bypass_.checked());
+    expect(h, bypass_.checked() >= kVictims - 10, "only %llu port 3 reads matched to their RD",
+           (unsigned long long)bypass_.checked());
     reached(h, during_hold, 5, "port 3 reads accepted while bank b was held");
   }
 
@@ -549,15 +552,19 @@ class StreamHoldModeSwitch : public StreamTest {
     uint64_t next = h.cycle() + 50;
     uint64_t end = h.cycle() + 16000;
     uint32_t mode = reg::kModeAdaptive;
-    while (h.cycle() < end) {
+    while (h.cycle() < end && switched_held < 200) {
       cycles(h, 1);
-      if (h.cycle() < next || !hold_.any_held()) continue;
-      uint32_t other = uint32_t(draw.below(2));
-      mode = other >= mode ? other + 1 : other;
-      switched_held++;
+      if (h.cycle() < next) continue;
+      if (mode == reg::kModeAdaptive) {
+        // Leave adaptive mode only while a page is held
+        if (!hold_.any_held()) continue;
+        mode = draw.below(2) ? reg::kModeClosed : reg::kModeOpen;
+        switched_held++;
+      } else {
+        mode = draw.below(4) ? reg::kModeAdaptive : reg::kModeClosed + reg::kModeOpen - mode;
+      }
       h.apb_write_ok(reg::kPolicy, reg::policy(mode, 8));
       next = h.cycle() + 20 + draw.below(200);
-      if (switched_held == 200) break;
     }
     h.apb_write_ok(reg::kPolicy, reg::policy(reg::kModeClosed, 8));
     traffic_.stop();
