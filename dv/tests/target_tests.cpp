@@ -116,8 +116,8 @@ class PerfStream : public TargetTest {
     h.note("read beats per port, mean in the window: %.1f before the queue, %.1f queued, %.1f after RD and not yet "
            "on R", account_.waiting(0), account_.waiting(1), account_.waiting(2));
     h.note("queue entry is not seen at the ports, so a beat counts as queued from its split cycle plus the unloaded "
-           "page-hit delay from AR to RD (%llu cycles), with one beat split per port and cycle",
-           (unsigned long long)hit_.to_column);
+           "page-hit delay from AR to RD (%llu cycles), with up to two beats of a burst split per port and cycle, one "
+           "per pseudo-channel", (unsigned long long)hit_.to_column);
     h.note("activates in the window: %llu, %.1f columns per activate, %llu reopen the row last closed in their bank "
            "(%llu inside a pair of bursts, %llu across pairs)",
            (unsigned long long)window.activates,

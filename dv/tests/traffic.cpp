@@ -461,13 +461,27 @@ void IdleAccount::on_reset(uint64_t) {
   issued_ = 0;
 }
 
+// The splitter takes up to two beats of a read burst per cycle, one per pseudo-channel, in beat
+// order, and the next burst in the cycle after the last beat of the one before
 void IdleAccount::on_ar(uint64_t cycle, int port, const AxiReadBurst& burst) {
   uint64_t split = std::max(cycle, split_free_[port]);
-  split_free_[port] = split + burst.address.len + 1;
-  if (expected_response(burst.address) != kRespOkay) return;
+  uint64_t last[kNumPc] = {};
+  bool used[kNumPc] = {};
+  std::vector<std::pair<uint32_t, uint64_t>> beats;
   for (unsigned beat = 0; beat <= burst.address.len; beat++) {
     uint32_t location = map_.location(beat_address(burst.address, beat));
-    pending_[location_pc(location)][location].push_back(Beat{split + beat + queue_delay_, port, beat_address(burst.address, beat)});
+    int pc = location_pc(location);
+    if (used[pc]) split = std::max(split, last[pc] + 1);
+    last[pc] = split;
+    used[pc] = true;
+    beats.push_back({location, split});
+  }
+  split_free_[port] = split + 1;
+  if (expected_response(burst.address) != kRespOkay) return;
+  for (unsigned beat = 0; beat <= burst.address.len; beat++) {
+    uint32_t location = beats[beat].first;
+    pending_[location_pc(location)][location].push_back(
+        Beat{beats[beat].second + queue_delay_, port, beat_address(burst.address, beat)});
   }
 }
 

@@ -178,9 +178,9 @@ constexpr uint64_t kHoldDefault = reg::kPolicyHoldReset;
 // IDLE COLUMN SLOTS
 // A pseudo-channel has two column slots per cycle, and each slot without a RD or WR is given one
 // cause from what the ports and the DFI show. A read beat counts as queued once the unloaded delay
-// from its split to its RD has passed, with each port splitting one beat per cycle. Causes are taken
-// in the order of the enum, so a slot counts as a bank-group conflict only if some queued read had
-// its bank open and past tRCD.
+// from its split to its RD has passed, with each port splitting up to two beats per cycle, one per
+// pseudo-channel. Causes are taken in the order of the enum, so a slot counts as a bank-group
+// conflict only if some queued read had its bank open and past tRCD.
 class IdleAccount : public Listener {
  public:
   enum Cause { kNoRead, kWrite, kRefresh, kNotOpen, kRcd, kGroup, kSamePort, kOther, kCauses };
