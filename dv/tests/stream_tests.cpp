@@ -517,16 +517,18 @@ class StreamHoldBypassLimit : public StreamTest {
 SBM_REGISTER_TEST("stream_hold_bypass_limit", StreamHoldBypassLimit);
 
 // REFRESH URGENT DURING A HOLD
-// POSTPONE_LIMIT 1 makes every due refresh urgent at once, and a short tREFI brings a refresh to
-// some bank every 8 cycles, while two ports stream one burst at a time to random pages. Urgent
-// refreshes then land on held banks, which must close for them, and the debt must stay in bounds.
+// POSTPONE_LIMIT 1 makes every due refresh urgent at once, PULLIN_LIMIT 0 keeps refresh from being
+// pulled in while the queues are empty, and a short tREFI brings a refresh to some bank every 32
+// cycles, while four ports stream one burst at a time to random pages. Urgent refreshes then land
+// on held banks, which must close for them, and the debt must stay in bounds.
 class StreamHoldRefreshUrgent : public StreamTest {
   void run(Harness& h) override {
     refresh_.postpone_limit = 1;
+    refresh_.pullin_limit = 0;
     timing_.refi = 2048;
     init(h);
     traffic_.set_limits(8, 8);
-    for (int p = 0; p < 2; p++) traffic_.set_source(p, random_bursts(port_seed(h.seed(), p), 0));
+    for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, random_bursts(port_seed(h.seed(), p), 0));
     cycles(h, 20000);
     uint64_t refreshed = hold_.closed_for_refresh();
     traffic_.stop();
@@ -611,44 +613,40 @@ class StreamHoldSelfRefresh : public StreamTest {
 };
 SBM_REGISTER_TEST("stream_hold_self_refresh", StreamHoldSelfRefresh);
 
-// POWER-DOWN WITH A HELD BANK
-// Port 1 writes a full block, and port 0 then reads the 256-byte burst that holds it as its last
-// PC0 beat. When that beat is forwarded from the write it never becomes a queued hit, so the page
-// stays held after the beat before it until the hold runs out. Power-down is enabled with an idle
-// count of one cycle, so its entry often comes while the page is held, and must close it first.
-// PREA and tRP come between the end of the hold and PDE, so an entry counts as one with a held
-// page when a page was held in the 16 cycles before it.
+// POWER-DOWN REQUESTED WITH A HELD BANK
+// A channel with a pending beat is not idle, so power-down can only be requested while a page is
+// held, not entered. Two ports stream one burst at a time with PD_ENABLE clear. As soon as a page is
+// held, the sources stop and PD_ENABLE is set with an idle count of 4, so the entry follows the
+// last beats of the held page. Every trial must reach power-down with every bank closed, which the
+// DRAM model checks, and leave it when the next trial starts.
 class StreamHoldPowerDown : public StreamTest {
+  static constexpr int kTrials = 20;
+  static constexpr uint64_t kEntryWait = 2000;   // a liveness limit, not a figure of the specification
+
   void run(Harness& h) override {
     init(h);
-    h.apb_write_ok(reg::kPower, reg::power(true, 1));
     Draw draw(h.seed());
-    uint64_t entries_held = 0;
-    uint64_t entries = 0;
-    bool held_recently = false;
-    uint64_t held_until = 0;
-    for (int trial = 0; trial < 40; trial++) {
-      uint32_t base = uint32_t(draw.below(kBytes >> 8)) << 8;
-      uint32_t last = base + 6 * 32;   // beat 6, the last in PC0
-      h.axi(1).write_block(uint8_t(draw.below(kIdCount)), last, draw.block());
-      cycles(h, draw.below(8));
-      h.axi(0).read_incr(uint8_t(draw.below(kIdCount)), base, 8);
-      bool was_down = h.dram().in_power_down();
-      for (int i = 0; i < 600; i++) {
-        cycles(h, 1);
-        if (hold_.any_held()) held_until = h.cycle() + 16;
-        held_recently = h.cycle() <= held_until;
-        bool down = h.dram().in_power_down();
-        if (down && !was_down) {
-          entries++;
-          if (held_recently) entries_held++;
-        }
-        was_down = down;
-      }
+    traffic_.set_limits(8, 8);
+    uint64_t requested_held = 0, entered = 0;
+    for (int trial = 0; trial < kTrials; trial++) {
+      h.apb_write_ok(reg::kPower, reg::power(false, 4));
+      for (int p = 0; p < 2; p++) traffic_.set_source(p, random_bursts(port_seed(h.seed(), p) + uint64_t(trial) * 97, 0));
+      cycles(h, 200 + draw.below(400));
+      for (int i = 0; i < 2000 && !hold_.any_held(); i++) cycles(h, 1);
+      bool held = hold_.any_held();
+      traffic_.stop();
+      h.apb_write_ok(reg::kPower, reg::power(true, 4));
+      if (held) requested_held++;
+      for (uint64_t i = 0; i < kEntryWait && !h.dram().in_power_down(); i++) cycles(h, 1);
+      bool down = h.dram().in_power_down();
+      expect(h, down, "trial %d: no power-down entry within %llu cycles of PD_ENABLE", trial,
+             (unsigned long long)kEntryWait);
+      if (down) entered++;
+      cycles(h, 50);
     }
-    settle(h, 20000, "power-down run");
-    h.note("power-down entries %llu", (unsigned long long)entries);
-    reached(h, entries_held, 1, "power-down entries within 16 cycles of a held page");
+    h.apb_write_ok(reg::kPower, reg::power(true, 256));
+    h.note("power-down entries %llu of %d trials", (unsigned long long)entered, kTrials);
+    reached(h, requested_held, kTrials / 2, "PD_ENABLE written with a page held");
   }
 };
 SBM_REGISTER_TEST("stream_hold_power_down", StreamHoldPowerDown);
