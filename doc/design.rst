@@ -23,7 +23,8 @@ Unit                      Instances  Owns
 ``sbm_reorder_cam``       4          Self-compacting age-ordered CAM inside each queue
 ``sbm_page_policy``       2          Hit updates, page match, auto-precharge, bypass counts
 ``sbm_bank_timing``       2          Bank state and every inter-command constraint
-``sbm_scheduler``         2          Row pick, batching, issue registers and their correction
+``sbm_scheduler``         2          Row pick, issue registers and their correction
+``sbm_sched_batch``       2          Batch direction and ends, RAW waits
 ``sbm_sched_col_pick``    2          Column search, 16 (bank group, port) searches and two picks
 ``sbm_sched_issue_pipe``  2          Command and write-data pipeline behind the issue registers
 ``sbm_refresh``           2          Per-bank and all-bank refresh, debt, pull-in
@@ -173,6 +174,11 @@ so the scheduler can be laid out at 32 entries. It defaults to 64. The write-dat
 of the command pipeline are registered from the write latency, which locks at init, so the write
 latency does not reach the search through the write-buffer busy flags.
 
+Batching sits in ``sbm_sched_batch``. It holds the direction, the batch kind and counts, the
+unissued write count and the write tags that reads wait on. It forms the batch end for zero, one
+and two picks of the current search from registered state, and the pick count of the column
+search selects one of them at the end of the cycle.
+
 Read return
 -----------
 
@@ -213,6 +219,17 @@ t+3    Port reads the return buffer (a head of another ID is picked here)
 t+4    Read data written to the port's R FIFO
 t+5    R valid
 =====  ===============================================================================
+
+With ECC on, every captured phase goes through two SEC-DED decoders (``sbm_ecc_decode``), one per
+64-bit word, in the cycle after capture and before packing, so the corrected data feeds the beat
+FIFO, the return buffer and the cut-through alike and the decoder adds no cycle. The result of each
+word (correctable, uncorrectable, syndrome) travels with its half and its beat through the beat
+FIFO. At write-out a lane's uncorrectable flag goes to the port with the fill notification, and the
+port keeps it beside the beat, so the beat leaves on R with SLVERR and the data as read, whichever
+path it takes. Each word with an error raises one event lane (two column slots of four words per
+pseudo-channel), registered once and carrying the bank, row and column that the tag FIFO holds for
+the read. Forwarded blocks take no part in decoding. With ECC off the decoders are bypassed and
+every flag is zero.
 
 Forwarded blocks wait in a 16-entry buffer behind ``sbm_regfile_2w2r``, a flop register file with
 two write and two read ports. The first forwarded read of an issue cycle is written through port 0
