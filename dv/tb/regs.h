@@ -36,6 +36,7 @@ constexpr uint32_t kCntEccCe = 0x260;   // + 16c
 constexpr uint32_t kCntEccUe = 0x264;   // + 16c
 constexpr uint32_t kCntScrub = 0x268;   // + 16c
 constexpr uint32_t kCntScrubWb = 0x26c; // + 16c
+constexpr uint32_t kCntHoldPre = 0x21c; // + 16c
 constexpr uint32_t kCntAct = 0x400;     // + 64c + 4b
 constexpr uint32_t kCntHit = 0x500;     // + 64c + 4b
 

@@ -96,6 +96,8 @@ class RegAccess : public RegisterTest {
     expect_rejected(h, reg::kCntCycleLo, 0);
     expect_rejected(h, reg::kCntAct + 4, 0);
     expect_rejected(h, reg::kCntHit + 64 + 60, 0);
+    expect_rejected(h, reg::kCntHoldPre, 0);
+    expect_rejected(h, reg::kCntHoldPre + 16, 0);
 
     // Unmapped addresses
     for (uint32_t addr : {0x00cu, 0x02cu, 0x03cu, 0x09cu, 0x0bcu, 0x0dcu, 0x0f4u, 0x0fcu, 0x180u, 0x1fcu, 0x208u,
