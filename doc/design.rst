@@ -249,8 +249,11 @@ Write side
 
 ``sbm_ecc_wrdata`` encodes both words of every phase and, with ``cfg.ecc_enable`` set, replaces the
 phase's mask with the two check bytes. Data and enables pass unchanged, and with ECC off the whole
-phase does. The path from the write-buffer read to the DFI register gains the encoder and one XOR,
-which we expect to fit in front of the register. It has not been timed yet.
+phase does. The path from the write-buffer read to the DFI register gains the encoder and one XOR.
+In the full synthesis (``make synth``, slow corner, ideal clocks) the worst path into the DFI
+register ends on a mask lane and meets the 2,778 ps clock with 636 ps to spare. The whole design's
+worst slack in that run was -157.76 ps, on a path from the POLICY register into the scheduler's
+picks, which SEC-DED does not touch.
 
 ECC_INJECT needs the burst boundaries, which the phase stream does not carry. Every burst fills two
 adjacent phases, the second possibly in phase 0 of the next cycle, so the module counts enabled
