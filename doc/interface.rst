@@ -1473,19 +1473,23 @@ burst takes 3.5 cycles more. That leaves about 37.6 - 25.5 = 12 cycles (8 at 28.
 outstanding) for every wait in the splitter, the queues, the DRAM and on R, while the data bus and
 each port's R channel are 85% busy.
 
-Measured by ``perf_stream`` in ``make test`` (seed 1, default map):
+Measured by ``perf_stream`` in ``make test`` (seed 1, default map), with the return cut-through:
 
 =======================================================  ====================================
 Measure                                                  Value
 =======================================================  ====================================
-Unloaded page-miss read, AR to R (AR to RD)              27 cycles (15)
-Unloaded page-hit read, AR to R (AR to RD)               22 cycles (10)
-Loaded mean over the window                              42.3 cycles, 54,091 beats
-Beats per port before the queue, queued, after RD        9.1, 7.2, 12.3
-DFI data phases busy                                     67.59%
-Column commands per pseudo-channel per cycle             1.352 (PC0 and PC1)
-Activates, and those that reopen the last closed row     10,274 and 7,200 (5.3 columns per ACT)
+Unloaded page-miss read, AR to R (AR to RD)              24 cycles (15)
+Unloaded page-hit read, AR to R (AR to RD)               18 cycles (10)
+Loaded mean over the window                              40.8 cycles, 55,733 beats
+Beats per port before the queue, queued, after RD        9.4, 7.6, 11.4
+DFI data phases busy                                     69.66%
+Column commands per pseudo-channel per cycle             1.393 (PC0 and PC1)
+Activates, and those that reopen the last closed row     10,199 and 6,911 (5.5 columns per ACT)
 =======================================================  ====================================
+
+The loaded mean falls by 1.5 cycles, against 4 for an unloaded read, because a beat that arrives
+while another beat is ahead of it on R, or a buffer read of its port is in flight, takes the
+buffer path.
 
 Idle data phases
 ~~~~~~~~~~~~~~~~
@@ -1509,20 +1513,20 @@ AR handshake on. The causes are tested in this order:
 =========================  ==========  ==========
 Cause (share of phases)    PC0         PC1
 =========================  ==========  ==========
-No read queued             0.02%       0.15%
+No read queued             0.00%       0.01%
 Write or turnaround        0.00%       0.00%
-Refresh                    0.04%       0.04%
-Bank not open              1.79%       1.45%
-Bank in tRCD               13.13%      14.21%
-tCCD_L, one bank group     16.84%      15.17%
-Two reads from one port    0.56%       0.39%
-Ready, not issued          0.01%       0.99%
+Refresh                    0.01%       0.03%
+Bank not open              1.17%       1.11%
+Bank in tRCD               10.82%      11.95%
+tCCD_L, one bank group     17.83%      15.79%
+Two reads from one port    0.50%       0.38%
+Ready, not issued          0.01%       1.07%
 =========================  ==========  ==========
 
-Target 1 is missed at 67.59%. Fewer than two reads per open page wait in the queue, because 21.4 of
-a port's 28.6 outstanding beats sit before the queue or between RD and R. A page therefore closes
+Target 1 is missed at 69.66%. Fewer than two reads per open page wait in the queue, because 20.8 of
+a port's 28.4 outstanding beats sit before the queue or between RD and R. A page therefore closes
 with its last queued hit while the next beats of its stream are still in the port or the insert
-pipeline, and 70% of all activates reopen the row that was just closed. The two largest
+pipeline, and 68% of all activates reopen the row that was just closed. The two largest
 causes (tCCD_L and tRCD) both come from this shortage of queued reads, not from the map. Maps tried
 through the MAP_SEL registers gave 57% to 67%.
 
