@@ -54,6 +54,15 @@ module tb_read_return;
       .rr_port_read_data (rr_port_read_data)
   );
 
+  // Forward flags of the oldest issue cycle in each pseudo-channel, for a cover count
+  logic [NUM_PC-1:0][COL_SLOTS-1:0] head_fwd;
+
+  for (genvar g = 0; g < NUM_PC; g++) begin : g_probe
+    for (genvar l = 0; l < COL_SLOTS; l++) begin : g_lane
+      assign head_fwd[g][l] = u_dut.g_pc[g].u_pc.tag_head[l].fwd;
+    end
+  end
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -336,8 +345,7 @@ module tb_read_return;
         continue;
       end
       head = expected_groups[c].pop_front();
-      if (head.valid == 2'b11 && u_dut.g_pc[c].u_pc.tag_head[0].fwd &&
-          u_dut.g_pc[c].u_pc.tag_head[1].fwd) begin
+      if (head.valid == 2'b11 && head_fwd[c] == 2'b11) begin
         fwd_double_reads++;
       end
       for (int l = 0; l < COL_SLOTS; l++) begin
