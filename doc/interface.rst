@@ -659,8 +659,8 @@ pseudo-channel.
 A host read thus sees every write that entered the write queue before it, merged by byte, whether
 that write is issued or waits for its old data. An RMW read and a scrub see the writes older than
 their own write and none younger, because every younger write to the block waits for them. A scrub
-never writes stale data back, and a word once uncorrectable reads as uncorrectable until a write
-covers it whole.
+never writes stale data back, and a word read with an uncorrectable error is never written back
+with check bits that decode clean.
 
 Ordering models
 ~~~~~~~~~~~~~~~
