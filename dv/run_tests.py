@@ -32,8 +32,12 @@ VERILATOR_JOBS = "1"  # a unit build runs beside other jobs, and one file takes 
 TIMES = LOGS / "times.json"
 
 # Unit testbenches run for seconds, so their C++ is built with little optimisation to save build
-# time. The top-level harness keeps the default, because its tests run long.
+# time, and Verilator splits its long functions, because clang takes far longer on one long
+# function than on the same code in short ones. On the queue testbench the split took the build
+# from 645 s to 398 s of CPU, and the run from 38 s to 42 s. Without optimisation the build took
+# 151 s but the run 119 s. The top-level harness keeps the default, because its tests run long.
 UNIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+UNIT_SPLIT = ["--output-split-cfuncs", "300"]
 
 # Clang where one is installed, because g++ took over 3 GB for one function of unit/pc. It takes
 # the coroutines of --timing from C++20, not from the flag that Verilator sets up for g++.
@@ -186,6 +190,7 @@ def unit_tests(extra_flags, regress=False):
                 VERILATOR_JOBS,
                 "--output-groups",
                 UNIT_GROUPS,
+                *UNIT_SPLIT,
                 "-MAKEFLAGS",
                 f"{UNIT_OPT} {UNIT_CXX} {UNIT_CACHE}".strip(),
                 *UNIT_CFLAGS,
@@ -421,7 +426,7 @@ def main():
             print(f"KNOWN  {test.label:40s} {reason}: {issue}")
         else:
             counts["failed"] += 1
-            print(f"FAIL   {test.label:40s} {reason}, log {log.relative_to(ROOT)}")
+            print(f"FAIL   {test.label:40s} {reason}, log {os.path.relpath(log, ROOT)}")
             if test.build_key not in build_failure:
                 print_tail(log)
         sys.stdout.flush()
