@@ -26,7 +26,7 @@ Unit                      Instances  Owns
 ``sbm_scheduler``         2          Row pick, issue registers and their correction
 ``sbm_sched_batch``       2          Batch direction and ends, RAW waits
 ``sbm_sched_col_pick``    2          Column search, 16 (bank group, port) searches and two picks
-``sbm_sched_issue_pipe``  2          Command and write-data pipeline behind the issue registers
+``sbm_sched_issue_pipe``  2          Command delay, read issue and write-data pipeline
 ``sbm_refresh``           2          Per-bank and all-bank refresh, debt, pull-in
 ``sbm_read_return``       1          Read data assembly and the return buffers
 ``sbm_read_return_pc``    2          Tag, forward and beat FIFOs of one pseudo-channel
@@ -146,7 +146,7 @@ The column search runs 16 disjoint searches, one per bank group and port, for th
 entry, then takes the oldest of the 16 candidates and the oldest remaining one with another bank
 group and port by 6-bit position compares. Two 64-entry searches in series would not fit the cycle.
 The picks, with their entry pointer, bank, row, column and auto-precharge bit, are registered, and
-the command pipeline and the payload read follow the issue registers.
+the commands and the payload read follow the issue registers (see Command path).
 
 Every unit sees a command one cycle after its search, so the search corrects its registered inputs
 with the issue registers:
@@ -176,6 +176,41 @@ Batching sits in ``sbm_sched_batch``. It holds the direction, the batch kind and
 unissued write count and the write tags that reads wait on. It forms the batch end for zero, one
 and two picks of the current search from registered state, and the pick count of the column
 search selects one of them at the end of the cycle.
+
+Command path
+~~~~~~~~~~~~
+
+The issue registers drive the DFI command register directly, so a command chosen in cycle t is on
+the DFI in cycle t+2. A column's bank, row and column come from the queue view with the pick, so
+the command never waits for the payload. The payload (port, return slot, write-buffer slot) is read
+by pointer in the issue cycle, beside the command, and is used one cycle later:
+
+- the read issue to the read return carries the port and slot, and for a DRAM read its bank, row
+  and column, which the error log needs. It is registered from the payload and reaches the read
+  return two cycles after the issue registers, one cycle after its RD is on the DFI,
+- a forwarded read reads the write buffer in the cycle after the issue registers, and its data
+  goes to the read return with its read issue, so forwards and DRAM reads keep issue order,
+- a write's buffer read is placed so that its data follows the command on the DFI by exactly WL.
+
+The write-buffer slot arrives one cycle after the issue registers, and the data then needs a
+buffer read and the write-data register, so a write's data can be on the DFI no earlier than two
+cycles after the command. With WL under 8 CK that is too late for slot 0 of PC0. The issue
+pipeline therefore keeps two command stages, and every command skips as many of them as WL allows:
+
+==========  ==============  =================================
+WL (CK)     Stages skipped  Command delay, search to DFI
+==========  ==============  =================================
+8 or more   2               2 cycles (the default timing set)
+4 to 7      1               3 cycles
+2 or 3      0               4 cycles
+==========  ==============  =================================
+
+The choice is registered from WL, like the write-data delay, and is the same for every command of
+both pseudo-channels. Row commands, read and write columns and write data move together, so the CK
+spacing that the search checked is the spacing on the DFI, and the read return assembles in issue
+order as before. With a short RL at the shortest command delay, read data can reach the capture
+register before its read issue. Its beats then wait one cycle in the beat FIFO, which has room for
+them.
 
 Read return
 -----------
@@ -208,9 +243,10 @@ Init and power sequencer
 ``sbm_init_power`` is one state machine for the channel. After a start it raises ``dfi_reset_n``
 and ``dfi_init_start``, waits for ``dfi_init_complete``, raises CKE, waits tXS and places the init
 table. The distance to the next entry is kept in CK rather than cycles, so rounding does not add
-up over the entries. The refresh managers get their restart pulse 4 to 7 CK before T0, because
-their first command reaches the DFI two cycles after the sequencer's own. While the sequencer owns
-the command bus the schedulers are held.
+up over the entries. The refresh managers get their restart pulse 4 to 7 CK before T0 in the
+sequencer's command timing. Their commands reach the DFI up to two cycles after the sequencer's
+own (none at the default WL, see Command path), so each starts its count no later than T0 and less
+than one interval before it. While the sequencer owns the command bus the schedulers are held.
 
 In normal operation it counts idle cycles toward power-down. Power-down and self-refresh entry
 both hold the schedulers, close every page, and wait four cycles plus RL + 2 CK before they trust

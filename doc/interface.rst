@@ -1190,19 +1190,27 @@ Return-slot reservation          1       A beat holds its return-buffer slot bef
 Port arbitration                 1       Grant from registered credits into the insert lane
 Queue insert                     1       CAM write with the hit bit from the open-row table, queue
                                          view registered
-Search and issue registers       2       Column search on registered state, picks registered in
-                                         the issue registers
-Payload read, command            1       Payload read and command register of the issue pipeline
-DFI command register             1       Every command leaves the block from a flop
+Column search                    1       The search reads registered state only, so the picks are
+                                         registered before any unit acts on them
+Issue registers                  1       The picks are the commands. They go to the DFI command
+                                         register directly, with bank, row and column from the
+                                         queue view, while the payload (ID, return slot,
+                                         write-buffer slot) is read beside them
 Read latency (RL)                6       24 CK in the DRAM
 Read return and R                6       DFI capture register, beat packing and fill notice,
                                          return-buffer write and per-ID order pick, buffer read,
                                          R FIFO and R register
-Total, AR to R                   22      AR to RD 10, RD to R 12
+Total, AR to R                   20      AR to RD 8, RD to R 12
 ===============================  ======  ==========================================================
 
+A column chosen in cycle t is on the DFI in cycle t+2, two cycles of command delay, when WL is at
+least 8 CK (the default timing set has 8). With a shorter WL the write data could not reach the DFI
+in time, so every command then takes one more cycle for WL of 4 to 7 CK and two more for 2 or 3 CK.
+Row commands, read and write columns and write data always move together, so their CK spacing on
+the DFI is the one the scheduler checked.
+
 A burst's beats leave the splitter and R one per cycle, so the mean beat of an unloaded 256-byte
-burst takes 3.5 cycles more. That leaves about 37.6 - 25.5 = 12 cycles (8 at 28.7 beats
+burst takes 3.5 cycles more. That leaves about 37.6 - 23.5 = 14 cycles (10 at 28.7 beats
 outstanding) for every wait in the splitter, the queues, the DRAM and on R, while the data bus and
 each port's R channel are 85% busy.
 

@@ -75,12 +75,23 @@ module sbm_sched_issue_pipe
   logic [COL_SLOTS-1:0][DELAY_W-1:0] data_delay_q;
   logic [COL_SLOTS-1:0][PHASE_W-1:0] data_phase_d;
   logic [COL_SLOTS-1:0][PHASE_W-1:0] data_phase_q;
+  logic [          1:0]              skip_d;
+  logic [          1:0]              skip_q;  // command stages skipped, 0 to 2
+
+  // COMMAND DELAY
+  // Commands go from the issue registers to the DFI register directly. A write's buffer slot comes
+  // from the payload read a cycle later, so below 8 CK of WL its data could not follow the command
+  // in time. Every command then takes one or both command stages, to keep the spacing that the
+  // search checked.
+  assign skip_d = (wl >= T_W'(8)) ? 2'd2 : (wl >= T_W'(4)) ? 2'd1 : 2'd0;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_wdata_timing
-    logic [T_W:0] data_ck;
+    logic [  T_W:0] data_ck;
+    logic [T_W-2:0] data_cycles;
     assign data_ck = (T_W + 1)'(wl) + (T_W + 1)'(2 * s + PC_ID);
-    assign data_delay_d[s] = (data_ck[T_W:2] > (T_W - 1)'(WDATA_DELAY_MAX)) ?
-        DELAY_W'(WDATA_DELAY_MAX) : DELAY_W'(data_ck[T_W:2]);
+    assign data_cycles = data_ck[T_W:2] - (T_W - 1)'(skip_d);
+    assign data_delay_d[s] = (data_cycles > (T_W - 1)'(WDATA_DELAY_MAX)) ?
+        DELAY_W'(WDATA_DELAY_MAX) : DELAY_W'(data_cycles);
     assign data_phase_d[s] = data_ck[1:0];
   end
 
@@ -88,9 +99,11 @@ module sbm_sched_issue_pipe
     if (!rst_n) begin
       data_delay_q <= '0;
       data_phase_q <= '0;
+      skip_q       <= '0;
     end else begin
       data_delay_q <= data_delay_d;
       data_phase_q <= data_phase_d;
+      skip_q       <= skip_d;
     end
   end
 
@@ -150,10 +163,39 @@ module sbm_sched_issue_pipe
   end
 
   // COMMAND PIPELINE, STAGE 2 (OUTPUT)
+  function automatic col_cmd_t column_command(input logic dram, input logic write,
+                                              input bank_t bank, input col_t col, input logic ap);
+    col_cmd_t command;
+    command.cmd  = dram ? (write ? COL_WR : COL_RD) : COL_NOP;
+    command.bank = bank;
+    command.col  = col;
+    command.ap   = ap && dram;
+    return command;
+  endfunction
+
+  col_cmd_t  [COL_SLOTS-1:0] col_issue_cmd;
+  col_cmd_t  [COL_SLOTS-1:0] col_s1_cmd;
   col_cmd_t  [COL_SLOTS-1:0] col_s2;
   rd_issue_t [COL_SLOTS-1:0] rd_s2;
   row_cmd_t                  row_s2;
   logic      [COL_SLOTS-1:0] data_ready_q;  // write data arrives from the buffer this cycle
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_col_cmd
+    assign col_issue_cmd[s] = column_command(
+        sched_col_issue[s].valid && !sched_col_issue[s].fwd,
+        sched_col_issue[s].write,
+        sched_col_issue[s].bank,
+        sched_col_issue[s].col,
+        sched_col_issue[s].ap
+    );
+    assign col_s1_cmd[s] = column_command(
+        col_s1[s].valid && !col_s1[s].fwd,
+        col_s1[s].write,
+        col_s1[s].bank,
+        col_s1[s].col,
+        col_s1[s].ap
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,18 +205,7 @@ module sbm_sched_issue_pipe
       data_ready_q <= '0;
     end else begin
       for (int s = 0; s < COL_SLOTS; s++) begin
-        col_s2[s] <= '{
-            cmd:
-            (
-            col_s1[s].valid && !col_s1[s].fwd
-            ) ?
-            (col_s1[s].write ? COL_WR : COL_RD)
-            :
-            COL_NOP,
-            bank: col_s1[s].bank,
-            col: col_s1[s].col,
-            ap: col_s1[s].ap && col_s1[s].valid && !col_s1[s].fwd
-        };
+        col_s2[s] <= col_s1_cmd[s];
         rd_s2[s] <= '{
             valid: col_s1[s].valid && !col_s1[s].write,
             fwd: col_s1[s].fwd,
@@ -190,8 +221,26 @@ module sbm_sched_issue_pipe
     end
   end
 
-  assign pc_row_cmd  = row_s2;
-  assign pc_col_cmd  = col_s2;
+  // COMMAND OUTPUT
+  // The read issue and the forwarded data keep their place two cycles after the issue registers,
+  // because they come from the payload read, so a read issue can follow its RD on the DFI.
+  always_comb begin
+    case (skip_q)
+      2'd2: begin
+        pc_col_cmd = col_issue_cmd;
+        pc_row_cmd = sched_row_issue;
+      end
+      2'd1: begin
+        pc_col_cmd = col_s1_cmd;
+        pc_row_cmd = row_s1;
+      end
+      default: begin
+        pc_col_cmd = col_s2;
+        pc_row_cmd = row_s2;
+      end
+    endcase
+  end
+
   assign pc_rd_issue = rd_s2;
   assign pc_fwd_data = wq_wbuf_data;
 

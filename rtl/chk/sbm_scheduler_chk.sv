@@ -29,7 +29,9 @@ module sbm_scheduler_chk
     input logic                                     col_s1_fwd0,
     input logic                                     col_s1_fwd1,
     input logic                                     dir_write_q,
-    input logic         [ QCOUNT_W-1:0]             rq_count
+    input logic         [ QCOUNT_W-1:0]             rq_count,
+    input col_cmd_t     [COL_SLOTS-1:0]             pc_col_cmd,
+    input rd_issue_t    [COL_SLOTS-1:0]             pc_rd_issue
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -305,6 +307,66 @@ module sbm_scheduler_chk
   port1_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) !(col_s1_fwd1 && fire_write[1]));
 
+  // READ ISSUE BEHIND ITS COLUMN
+  // The read issue leaves two cycles after the issue registers, and the commands skip two command
+  // stages from 8 CK of WL, one from 4 CK and none below, so a RD and its read issue are that many
+  // cycles apart in the same slot.
+  typedef struct packed {
+    logic  read;
+    bank_t bank;
+    col_t  col;
+  } column_seen_t;
+
+  logic         [          1:0]      lag_d;
+  logic         [          1:0]      lag_q;
+  logic                              lag_steady_q;  // unchanged for the last two cycles
+  logic                              lag_held_q;
+  column_seen_t [COL_SLOTS-1:0]      seen_now;
+  column_seen_t [COL_SLOTS-1:0][2:1] seen_q;
+  column_seen_t [COL_SLOTS-1:0]      seen_lagged;
+
+  assign lag_d = (cfg.timing.wl >= T_W'(8)) ? 2'd2 : (cfg.timing.wl >= T_W'(4)) ? 2'd1 : 2'd0;
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_seen
+    assign seen_now[s] = '{
+            read: pc_col_cmd[s].cmd == COL_RD,
+            bank: pc_col_cmd[s].bank,
+            col: pc_col_cmd[s].col
+        };
+    assign seen_lagged[s] = (lag_q == 2'd0) ? seen_now[s] :
+        (lag_q == 2'd1) ? seen_q[s][1] : seen_q[s][2];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_q        <= '0;
+      lag_held_q   <= 1'b0;
+      lag_steady_q <= 1'b0;
+      seen_q       <= '0;
+    end else begin
+      lag_q        <= lag_d;
+      lag_held_q   <= lag_d == lag_q;
+      lag_steady_q <= lag_d == lag_q && lag_held_q;
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        seen_q[s][1] <= seen_now[s];
+        seen_q[s][2] <= seen_q[s][1];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_read_issue
+    logic dram_read;
+    assign dram_read = pc_rd_issue[s].valid && !pc_rd_issue[s].fwd;
+
+    read_issue_behind_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lag_steady_q |-> dram_read == seen_lagged[s].read);
+    read_issue_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lag_steady_q && dram_read |-> pc_rd_issue[s].bank == seen_lagged[s].bank &&
+        pc_rd_issue[s].col == seen_lagged[s].col);
+  end
+
 endmodule
 
 bind sbm_scheduler sbm_scheduler_chk #(
@@ -332,6 +394,8 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .col_s1_fwd0      (fwd_s1[0]),
     .col_s1_fwd1      (fwd_s1[1]),
     .dir_write_q      (dir_write_q),
-    .rq_count         (rq_count)
+    .rq_count         (rq_count),
+    .pc_col_cmd       (pc_col_cmd),
+    .pc_rd_issue      (pc_rd_issue)
 );
 /* verilator lint_on SYNCASYNCNET */

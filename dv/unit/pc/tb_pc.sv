@@ -253,6 +253,9 @@ module tb_pc;
     dual_cycles = 0;
     dram_columns = 0;
     foreach (group_column_ck[g]) group_column_ck[g] = -1000;
+    row_history = '0;
+    col_history = '0;
+    wrdata_history = '0;
     min_group_gap = 1000;
     refab_history = '0;
     mode_history = {cfg.policy_mode, cfg.policy_mode, cfg.policy_mode};
@@ -451,12 +454,46 @@ module tb_pc;
     check(why == "", $sformatf("%s bank %0d at CK %0d: %s", cmd_name(kind), b, ck, why));
   endfunction
 
+  // DELAYED VIEW OF THE COMMANDS
+  // A read issue comes from the payload read, two cycles after the issue registers, while the
+  // commands skip the command stages that WL allows (two from 8 CK, one from 4 CK, none below).
+  // The monitors see the commands and the write data delayed by the skipped stages, so that
+  // each read column meets its read issue in the same cycle.
+  localparam int unsigned LAG_MAX = 2;
+
+  row_cmd_t                                       seen_row_cmd;
+  col_cmd_t      [ COL_SLOTS-1:0]                 seen_col_cmd;
+  wrdata_phase_t [NUM_PHASES-1:0]                 seen_wrdata;
+  row_cmd_t      [     LAG_MAX:0]                 row_history;
+  col_cmd_t      [     LAG_MAX:0][ COL_SLOTS-1:0] col_history;
+  wrdata_phase_t [     LAG_MAX:0][NUM_PHASES-1:0] wrdata_history;
+
+  function automatic int command_lag();
+    if (cfg.timing.wl >= 8) return 2;
+    if (cfg.timing.wl >= 4) return 1;
+    return 0;
+  endfunction
+
+  function automatic void shift_history();
+    for (int k = LAG_MAX; k > 0; k--) begin
+      row_history[k]    = row_history[k-1];
+      col_history[k]    = col_history[k-1];
+      wrdata_history[k] = wrdata_history[k-1];
+    end
+    row_history[0]    = pc_row_cmd;
+    col_history[0]    = pc_col_cmd;
+    wrdata_history[0] = pc_wrdata;
+    seen_row_cmd      = row_history[command_lag()];
+    seen_col_cmd      = col_history[command_lag()];
+    seen_wrdata       = wrdata_history[command_lag()];
+  endfunction
+
   function automatic void monitor_row(input longint ck);
     int b;
-    b = int'(pc_row_cmd.bank);
-    case (pc_row_cmd.cmd)
+    b = int'(seen_row_cmd.bank);
+    case (seen_row_cmd.cmd)
       ROW_ACT: begin
-        dram_command(CMD_ACT, b, int'(pc_row_cmd.row), 1'b0, ck);
+        dram_command(CMD_ACT, b, int'(seen_row_cmd.row), 1'b0, ck);
         acts++;
       end
       ROW_PRE:  dram_command(CMD_PRE, b, 0, 1'b0, ck);
@@ -472,16 +509,16 @@ module tb_pc;
         check(refab_history[peer_delay], "all-bank refresh issued while the peer was not ready");
       end
       ROW_NOP:  ;
-      default:  check(0, $sformatf("unexpected row command %0d", pc_row_cmd.cmd));
+      default:  check(0, $sformatf("unexpected row command %0d", seen_row_cmd.cmd));
     endcase
-    check(!(pwr_pc_ctrl.hold && pc_row_cmd.cmd == ROW_ACT && cycle > hold_since + 2),
+    check(!(pwr_pc_ctrl.hold && seen_row_cmd.cmd == ROW_ACT && cycle > hold_since + 2),
           "ACT while the PC is held");
   endfunction
 
   function automatic void monitor_column(input int s, input longint ck);
     col_cmd_t  c;
     rd_issue_t issue;
-    c = pc_col_cmd[s];
+    c = seen_col_cmd[s];
     issue = pc_rd_issue[s];
 
     if (c.cmd == COL_RD || c.cmd == COL_WR) begin
@@ -531,6 +568,15 @@ module tb_pc;
       end else begin
         int id;
         check(issue.valid && !issue.fwd, "read column without its read issue");
+        check(issue.bank == c.bank && int'(issue.row) == row && issue.col == c.col, $sformatf(
+              "read issue names bank %0d row %0d col %0d for a column to bank %0d row %0d col %0d",
+              issue.bank,
+              issue.row,
+              issue.col,
+              c.bank,
+              row,
+              c.col
+              ));
         id = slot_owner[issue.port][issue.slot];
         check(id >= 0, "read issue for a slot with no read");
         if (id >= 0) begin
@@ -603,12 +649,12 @@ module tb_pc;
         data_due.delete(ck);
         data = requests[due.id].data[due.beat*DFI_DATA_W+:DFI_DATA_W];
         mask = ~requests[due.id].strb[due.beat*DFI_MASK_W+:DFI_MASK_W];
-        check(pc_wrdata[k].en, $sformatf(
+        check(seen_wrdata[k].en, $sformatf(
               "write %0d beat %0d missing at CK %0d", due.id, due.beat, ck));
-        check(pc_wrdata[k].data == data && pc_wrdata[k].mask == mask, $sformatf(
+        check(seen_wrdata[k].data == data && seen_wrdata[k].mask == mask, $sformatf(
               "write %0d beat %0d has wrong data or mask", due.id, due.beat));
       end else begin
-        check(!pc_wrdata[k].en, $sformatf("write data at CK %0d with no write due", ck));
+        check(!seen_wrdata[k].en, $sformatf("write data at CK %0d with no write due", ck));
       end
     end
   endfunction
@@ -649,13 +695,15 @@ module tb_pc;
             odd_free + int'(credit_q.wbuf_odd) <= WBUF_SLOTS / 2,
           "write-buffer credit above the depth");
 
+      shift_history();
+
       // Commands in CK order: column slot 0, row, column slot 1
       monitor_column(0, 4 * cycle + longint'(PC_ID));
       monitor_row(4 * cycle + longint'(ROW_PHASE));
       monitor_column(1, 4 * cycle + 2 + longint'(PC_ID));
       monitor_write_data();
       monitor_refresh_debt();
-      if (pc_col_cmd[0].cmd != COL_NOP && pc_col_cmd[1].cmd != COL_NOP) dual_cycles++;
+      if (seen_col_cmd[0].cmd != COL_NOP && seen_col_cmd[1].cmd != COL_NOP) dual_cycles++;
       act_events += $countones(pc_events.act);
       hit_events += $countones(pc_events.hit);
       bypass_events += int'(pc_events.bypass);
