@@ -1219,13 +1219,13 @@ Measured by ``perf_stream`` in ``make test`` (seed 1, default map):
 =======================================================  ====================================
 Measure                                                  Value
 =======================================================  ====================================
-Unloaded page-miss read, AR to R (AR to RD)              27 cycles (15)
-Unloaded page-hit read, AR to R (AR to RD)               22 cycles (10)
-Loaded mean over the window                              42.3 cycles, 54,091 beats
-Beats per port before the queue, queued, after RD        9.1, 7.2, 12.3
-DFI data phases busy                                     67.59%
-Column commands per pseudo-channel per cycle             1.352 (PC0 and PC1)
-Activates, and those that reopen the last closed row     10,274 and 7,200 (5.3 columns per ACT)
+Unloaded page-miss read, AR to R (AR to RD)              25 cycles (13)
+Unloaded page-hit read, AR to R (AR to RD)               20 cycles (8)
+Loaded mean over the window                              40.7 cycles, 56,155 beats
+Beats per port before the queue, queued, after RD        8.1, 8.0, 12.5
+DFI data phases busy                                     70.18%
+Column commands per pseudo-channel per cycle             1.404 (PC0 and PC1)
+Activates, and those that reopen the last closed row     10,167 and 6,832 (5.5 columns per ACT)
 =======================================================  ====================================
 
 Idle data phases
@@ -1250,20 +1250,20 @@ AR handshake on. The causes are tested in this order:
 =========================  ==========  ==========
 Cause (share of phases)    PC0         PC1
 =========================  ==========  ==========
-No read queued             0.02%       0.15%
+No read queued             0.03%       0.05%
 Write or turnaround        0.00%       0.00%
-Refresh                    0.04%       0.04%
-Bank not open              1.79%       1.45%
-Bank in tRCD               13.13%      14.21%
-tCCD_L, one bank group     16.84%      15.17%
-Two reads from one port    0.56%       0.39%
-Ready, not issued          0.01%       0.99%
+Refresh                    0.04%       0.01%
+Bank not open              1.47%       1.15%
+Bank in tRCD               11.83%      12.53%
+tCCD_L, one bank group     15.85%      14.62%
+Two reads from one port    0.59%       0.43%
+Ready, not issued          0.02%       1.04%
 =========================  ==========  ==========
 
-Target 1 is missed at 67.59%. Fewer than two reads per open page wait in the queue, because 21.4 of
-a port's 28.6 outstanding beats sit before the queue or between RD and R. A page therefore closes
-with its last queued hit while the next beats of its stream are still in the port or the insert
-pipeline, and 70% of all activates reopen the row that was just closed. The two largest
+Target 1 is missed at 70.18%. Of a port's 28.6 outstanding beats, 20.6 sit before the queue or
+between RD and R. A page therefore closes with its last queued hit while the next beats of its
+stream are still in the port or the insert pipeline, and 67% of all activates reopen the row that
+was just closed. The two largest
 causes (tCCD_L and tRCD) both come from this shortage of queued reads, not from the map. Maps tried
 through the MAP_SEL registers gave 57% to 67%.
 
