@@ -713,8 +713,11 @@ class EccWriteRead : public EccTest {
       h.axi(port).read_incr(uint8_t(draw.below(kIdCount)), bursts[index].first, bursts[index].second + 1u);
     }
     settle(h, 100000, "reads");
+    // Reads forwarded from the write queue can finish before every write has reached the DRAM
     uint64_t beats = 0;
     for (const auto& burst : bursts) beats += burst.second + 1u;
+    uint64_t end = h.cycle() + 20000;
+    while (h.dram().ecc_writes_checked() < beats && h.cycle() < end) cycles(h, 1);
     expect(h, h.dram().ecc_mode(), "the DRAM is not in ECC mode after initialization with ECC_CTRL.EN set");
     expect(h, h.dram().ecc_writes_checked() >= beats, "%llu writes checked in ECC mode, %llu beats written",
            (unsigned long long)h.dram().ecc_writes_checked(), (unsigned long long)beats);
