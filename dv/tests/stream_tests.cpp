@@ -8,8 +8,9 @@
 namespace sbm {
 namespace {
 
-// Unloaded page-hit read, AR handshake to first R beat, the total of the specification's stage table
-constexpr uint64_t kUnloadedHit = 18;
+// Unloaded page-hit read, AR handshake to first R beat, from the stage table of the specification:
+// AR to RD 8 with the direct command path and RD to R 8 with the return cut-through
+constexpr uint64_t kUnloadedHit = 16;
 
 uint32_t page_of(uint32_t location) { return location & ~uint32_t(kNumCols - 1); }
 
@@ -52,7 +53,8 @@ class HoldChecker : public Listener {
   // The hold of a column chosen in cycle c runs out in cycle c + 1 + HOLD, and its PRE is chosen
   // from then on and driven after the command delay. The slack covers the row phase of PC1 and a
   // row slot taken by refresh work or by the PRE of another bank whose hold ran out in the same
-  // cycle.
+  // cycle. The command delay is 4 cycles at most (2 with the direct command path and the default
+  // WL), and only the deadlines after a POLICY write depend on it, so the larger value is taken.
   static constexpr uint64_t kCommandDelay = 4;
   static constexpr uint64_t kSlack = 3;
 
