@@ -85,7 +85,7 @@ class HoldChecker : public Listener {
 
   uint64_t holds() const { return holds_; }
   uint64_t closed_by_precharge() const { return closed_pre_; }    // held bank closed by PRE or PREA
-  uint64_t closed_for_refresh() const { return closed_refresh_; }  // ... and refreshed next
+  uint64_t closed_for_refresh() const { return closed_refresh_; }  // held bank closed, then refreshed
   uint64_t closed_by_column() const { return closed_ap_; }
   uint64_t longest() const { return longest_; }                    // column to close of a held bank
 
@@ -252,6 +252,7 @@ class HoldChecker : public Listener {
     if (command.ap) {
       if (held.active) {
         closed_ap_++;
+        after_pre_[pc][command.bank] = true;
         longest_ = std::max(longest_, command.cycle - held.column);
       }
       held = Held();
@@ -285,7 +286,7 @@ class HoldChecker : public Listener {
   uint64_t changed_ = 0;                     // first cycle of the last POLICY change
   std::map<uint32_t, Accesses> accesses_;    // by location
   Held held_[kNumPc][kNumBanks];
-  bool after_pre_[kNumPc][kNumBanks] = {};
+  bool after_pre_[kNumPc][kNumBanks] = {};   // held bank closed, no ACT since
   bool strict_[kNumPc][kNumBanks] = {};
   uint64_t holds_ = 0;
   uint64_t closed_pre_ = 0;
@@ -522,7 +523,8 @@ SBM_REGISTER_TEST("stream_hold_bypass_limit", StreamHoldBypassLimit);
 // POSTPONE_LIMIT 1 makes every due refresh urgent at once, PULLIN_LIMIT 0 keeps refresh from being
 // pulled in while the queues are empty, and a short tREFI brings a refresh to some bank every 32
 // cycles, while four ports stream one burst at a time to random pages. Urgent refreshes then land
-// on held banks, which must close for them, and the debt must stay in bounds.
+// on held banks, which must close for them by PRE or by the auto-precharge of their next column,
+// and the debt must stay in bounds.
 class StreamHoldRefreshUrgent : public StreamTest {
   void run(Harness& h) override {
     refresh_.postpone_limit = 1;
@@ -536,7 +538,7 @@ class StreamHoldRefreshUrgent : public StreamTest {
     traffic_.stop();
     settle(h, 20000, "refresh run");
     h.note("largest refresh debt seen by the DRAM model: %lld", (long long)h.dram().max_refresh_debt());
-    reached(h, refreshed, 3, "held banks closed by PRE and then refreshed");
+    reached(h, refreshed, 3, "held banks closed and then refreshed before their next ACT");
   }
   uint64_t budget() const override { return 400000; }
 };
