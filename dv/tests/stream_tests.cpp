@@ -58,6 +58,9 @@ class HoldChecker : public Listener {
   static constexpr uint64_t kCommandDelay = 4;
   static constexpr uint64_t kSlack = 3;
 
+  // A refresh that closed a held bank follows the close within tRAS and tRP of the default set
+  static constexpr uint64_t kRefreshAfterClose = 24;
+
   struct Held {
     bool active = false;
     int row = -1;
@@ -185,13 +188,15 @@ class HoldChecker : public Listener {
         for (int bank = 0; bank < kNumBanks; bank++) close(pc, bank, true, command.cycle);
         break;
       case DramOp::kRefPb:
-        if (after_pre_[pc][command.bank]) closed_refresh_++;
+        if (after_pre_[pc][command.bank] && command.cycle <= closed_at_[pc][command.bank] + kRefreshAfterClose) {
+          closed_refresh_++;
+        }
         after_pre_[pc][command.bank] = false;
         close(pc, command.bank, false, command.cycle);
         break;
       case DramOp::kRefAb:
         for (int bank = 0; bank < kNumBanks; bank++) {
-          if (after_pre_[pc][bank]) closed_refresh_++;
+          if (after_pre_[pc][bank] && command.cycle <= closed_at_[pc][bank] + kRefreshAfterClose) closed_refresh_++;
           after_pre_[pc][bank] = false;
           close(pc, bank, false, command.cycle);
         }
@@ -229,6 +234,7 @@ class HoldChecker : public Listener {
       if (precharge) {
         closed_pre_++;
         after_pre_[pc][bank] = true;
+        closed_at_[pc][bank] = cycle;
       }
     }
     held = Held();
@@ -253,6 +259,7 @@ class HoldChecker : public Listener {
       if (held.active) {
         closed_ap_++;
         after_pre_[pc][command.bank] = true;
+        closed_at_[pc][command.bank] = command.cycle;
         longest_ = std::max(longest_, command.cycle - held.column);
       }
       held = Held();
@@ -287,6 +294,7 @@ class HoldChecker : public Listener {
   std::map<uint32_t, Accesses> accesses_;    // by location
   Held held_[kNumPc][kNumBanks];
   bool after_pre_[kNumPc][kNumBanks] = {};   // held bank closed, no ACT since
+  uint64_t closed_at_[kNumPc][kNumBanks] = {};
   bool strict_[kNumPc][kNumBanks] = {};
   uint64_t holds_ = 0;
   uint64_t closed_pre_ = 0;
