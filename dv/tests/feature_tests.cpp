@@ -980,9 +980,13 @@ class InitTableNoLast : public CheckedTest {
     };
     set(kRowNop, 3, 0, 0, 8);
     set(kRowPrea, 3, 0, 0, 20);
+    // The ECC mode bit of MR3 must equal ECC_CTRL.EN, which is clear here
     for (int i = 0; i < 11; i++) {
       uint8_t mask = uint8_t(1 + draw.below(3));
-      set(kRowMrs, mask, uint8_t(draw.below(16)), uint16_t(draw.below(0x8000)), uint16_t(12 + draw.below(8)));
+      uint8_t bank = uint8_t(draw.below(16));
+      uint16_t addr = uint16_t(draw.below(0x8000));
+      if (bank == kEccModeRegister) addr &= uint16_t(~(1u << kEccModeBit));
+      set(kRowMrs, mask, bank, addr, uint16_t(12 + draw.below(8)));
     }
     set(kRowRefAb, 3, 0, 0, 504);
     set(kRowRefAb, 3, 0, 0, 504);
