@@ -1184,9 +1184,9 @@ class EccBypassLimit : public EccWorkload {
     traffic_.stop();
     settle(h, 20000, "bypass run");
     h.note("bypass workload with ECC on, BYPASS_LIMIT 8: %llu port 3 reads, most younger hits before one of them %u "
-           "(target 4 with ECC off: at most 8), worst latency %llu cycles (bound with ECC off: %llu)",
+           "(target 4 with ECC off: at most 8), worst latency %llu cycles (bound with ECC on: %llu)",
            (unsigned long long)bypass_.checked(), bypass_.worst(), (unsigned long long)latency_.worst(),
-           (unsigned long long)kLatencyBound);
+           (unsigned long long)kEccLatencyBound);
     expect(h, bypass_.checked() == 50, "%llu of 50 port 3 reads matched to their RD",
            (unsigned long long)bypass_.checked());
   }
