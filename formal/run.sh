@@ -52,8 +52,16 @@ run_task() {
     $(($(date +%s) - start)) > "$out/$label.result"
 }
 
+# Tasks listed in formal/known_issues.txt are not run. Each is reported with its reason and
+# counted apart, never as a pass.
+known=formal/known_issues.txt
+reason_of() {
+  [ -f "$known" ] && awk -v label="$1" '$1 == label { $1 = ""; sub(/^ /, ""); print; exit }' "$known"
+}
+
 # ALL TASKS
 labels=()
+skipped=()
 for job in formal/*/*.sby; do
   [ -e "$job" ] || { echo "formal: no .sby files under formal/"; exit 1; }
   name=$(basename "$(dirname "$job")")_$(basename "$job" .sby)
@@ -62,6 +70,10 @@ for job in formal/*/*.sby; do
   for task in $tasks; do
     if [ "$task" = "-" ]; then label=$name; else label=${name}_$task; fi
     rm -f "$out/$label.result"
+    if [ -n "$(reason_of "$label")" ]; then
+      skipped+=("$label")
+      continue
+    fi
     labels+=("$label")
     while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
     run_task "$job" "$task" "$label" &
@@ -86,5 +98,9 @@ for label in "${labels[@]}"; do
   fi
 done
 
-echo "$passed passed, $failed failed"
+for label in "${skipped[@]}"; do
+  printf '%-28s known issue, not run: %s\n' "$label" "$(reason_of "$label")"
+done
+
+echo "$passed passed, $failed failed, ${#skipped[@]} known"
 [ "$failed" -eq 0 ]
