@@ -222,7 +222,7 @@ module tb_regs;
     rd_check(12'h000, 32'h5342_0100);
     rd_check(12'h004, 32'h0);
     rd_check(12'h008, 32'h0);
-    rd_check(12'h010, 32'h81);
+    rd_check(12'h010, 32'h1081);
     rd_check(12'h014, 32'h3010);
     rd_check(12'h018, 32'h2010);
     rd_check(12'h01C, 32'h1111);
@@ -241,7 +241,8 @@ module tb_regs;
     check(!err && data == 0, "CNT_CYCLE_HI not 0 after reset");
 
     // configuration output against the same table
-    check(cfg.policy_mode == POLICY_ADAPTIVE && cfg.bypass_limit == 8, "cfg policy reset");
+    check(cfg.policy_mode == POLICY_ADAPTIVE && cfg.bypass_limit == 8 && cfg.policy_hold == 16,
+          "cfg policy reset");
     check(cfg.wq_low == 16 && cfg.wq_high == 48, "cfg watermark reset");
     check(cfg.min_read_batch == 16 && cfg.max_write_batch == 32, "cfg batch reset");
     check(cfg.port_weight == 16'h1111 && cfg.qos_high == 8, "cfg port reset");
@@ -264,7 +265,7 @@ module tb_regs;
   task automatic test_unmapped();
     logic [11:0] unmapped[] = '{
         12'h00C, 12'h02C, 12'h030, 12'h03C, 12'h09C, 12'h0BC, 12'h0DC, 12'h0F4, 12'h0FC,
-        12'h180, 12'h1FC, 12'h208, 12'h20C, 12'h21C, 12'h22C, 12'h230, 12'h300, 12'h3FC,
+        12'h180, 12'h1FC, 12'h208, 12'h20C, 12'h230, 12'h23C, 12'h300, 12'h3FC,
         12'h480, 12'h4FC, 12'h580, 12'h600, 12'hFFC
     };
     logic [31:0] data;
@@ -298,10 +299,11 @@ module tb_regs;
     // POLICY
     wr(12'h010, 32'h83, 1'b1);
     wr(12'h010, 32'h01, 1'b1);
-    rd_check(12'h010, 32'h81);
+    rd_check(12'h010, 32'h1081);
     wr(12'h010, 32'hFFFF_FF12, 1'b0);
-    rd_check(12'h010, 32'h12);
-    check(cfg.policy_mode == POLICY_OPEN && cfg.bypass_limit == 1, "cfg policy after write");
+    rd_check(12'h010, 32'h3F12);
+    check(cfg.policy_mode == POLICY_OPEN && cfg.bypass_limit == 1 && cfg.policy_hold == 63,
+          "cfg policy after write");
     wr(12'h010, 32'h80, 1'b0);
     check(cfg.policy_mode == POLICY_CLOSED, "cfg closed mode");
     wr(12'h010, 32'h81, 1'b0);
