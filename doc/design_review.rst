@@ -250,6 +250,28 @@ a hold limit on pages kept open for them.
      - Severity
      - Fix
      - Covered by
+   * - R19
+     - The return cut-through bypasses the R burst rules. Port 0's PC1 partition is full of older
+       reads to a bank in refresh, ID 9 reads 64 bytes, its PC0 beat cuts through to R and starts
+       the burst, and its PC1 beat can never get a slot. Or a beat cuts through past a beat of its
+       ID that the selector has already read from the buffer, or both pseudo-channels deliver
+       beats for one port's R in one cycle.
+     - Hang, R order broken
+     - The cut-through is a second data source of the existing R selector. The selector names the
+       next beat from registered state under every R rule, takes it from the fill only when no
+       buffer read of the port is in flight, and every beat is still written to the return buffer.
+     - ``stream_partition_two_pc``, ``stream_cut_through_one_id``, ``stream_cut_through_ids``,
+       ``rr_partition_full``, ``unit/axi_port`` (random R back-pressure, next beats arriving behind
+       a buffer read), ``sbm_axi_port_read_chk``
+   * - R20
+     - The streaming budget was stated as 37.6 cycles. With the cap of 32 beats a port holds about
+       28.5 beats, so at 0.85 beats per cycle the mean over every beat must be at most 33.5 cycles,
+       and a design at 35 cycles passes the old check and reaches at most about 81%.
+     - Target missed unnoticed
+     - The budget is restated as 33.5 cycles over every beat, with R serialization in the stage
+       table (specification, Read path budget).
+     - ``perf_stream`` prints the loaded mean beside the budget (35.0 cycles measured, so the
+       miss is seen)
    * - R21
      - A beat counted twice keeps its own page open. A run's last beat enters its queue in cycle t
        and is chosen in t+1, while its pending tag is still in the flags that the search of t+1
@@ -262,6 +284,27 @@ a hold limit on pages kept open for them.
        holds a page (specification, Hits and page match and Hold limit).
      - ``sbm_page_policy_chk`` (auto-precharge and hold closes against a reference on every
        cycle), ``perf_stream`` (CNT_HOLD_PRE)
+   * - R22
+     - Lookahead reach. Under the default map the four beats of a burst in one pseudo-channel are
+       one page and two consecutive bursts share it, so the tags can cover the gap inside a pair.
+       A return to the page two bursts later comes from an AR that the controller does not yet
+       hold.
+     - Target at risk
+     - The stale map text of the plan was replaced. The lookahead covers the gap inside a pair,
+       the shorter read path moves beats into the queue, and the default map is to be checked
+       again with the shorter path in.
+     - ``perf_stream`` splits the reopening activates into those inside a pair (757) and those
+       across pairs (4,410), against 7,200 of 10,274 in all before the revision. The check of the
+       default map is not done yet.
+   * - R23
+     - The direct command path had no column source: the plan's CAM entry held the column for
+       writes only.
+     - Data corruption if built as written
+     - The CAM entry holds the column in both queues, so every column command takes its bank, row
+       and column from the view, and the payload read runs beside it. Row commands, columns,
+       write data and the forward path move by the same cycle.
+     - ``stream_direct_path``, the ``pipe_*`` tests, and every DFI timing check of the DRAM model
+       in every test
 
 Review of SEC-DED, read-modify-write and patrol scrub
 -----------------------------------------------------

@@ -941,8 +941,10 @@ meets every timing rule. The two columns of one cycle go to different bank group
 one cycle (DRAM or forwarded) belong to different ports. Among the requests that can issue, the oldest
 goes first. A bank that the row command of a cycle addresses takes no column in that cycle.
 
-A command chosen in cycle t is driven on the DFI in cycle t+4. We call these 4 cycles the command
-delay.
+A command chosen in cycle t is driven on the DFI in cycle t+D. We call D the command delay. D is 2
+when WL is at least 8 CK (the default timing set has 8), 3 when WL is 4 to 7 CK and 4 when WL is 2
+or 3 CK, because the write data of a column must reach the DFI WL CK after it. Row commands, read
+and write columns and write data always take the same D.
 
 The row command is, in priority order, refresh work when due (and the closes for power-down and
 self-refresh), a PRE for a bank whose hold has run out, an ACT for the oldest request whose bank is
@@ -1651,9 +1653,10 @@ Read path budget
 Streaming is bound by the cap of 32 outstanding read beats per port as much as by the DRAM. By
 Little's law a port with N beats outstanding receives N/L beats per cycle when the mean latency from
 AR handshake to R handshake is L. Target 1 needs 0.85 beats per cycle on every port, so L must
-average at most 32 / 0.85 = 37.6 cycles. The workload sends a burst only when all its beats fit under
-the cap, so a port holds about 28.7 beats on average and the mean must in practice stay near 34
-cycles.
+average at most 32 / 0.85 = 37.6 cycles with the cap full. The workload sends its next burst only
+when all eight beats fit under the cap, so a port holds 24 to 32 beats, about 28.5 on average, and
+the mean over every beat must be at most about 28.5 / 0.85 = 33.5 cycles. ``perf_stream`` prints
+its loaded mean beside this budget.
 
 The stages of an unloaded page-hit read are:
 
@@ -1697,34 +1700,35 @@ when the R FIFO is full. That path adds 3 cycles (return-buffer write and pick, 
 write), or 4 for the first beat of an ID that the port has not been returning, which waits one more
 cycle for the head preselect.
 
-A column chosen in cycle t is on the DFI in cycle t+2, two cycles of command delay, when WL is at
-least 8 CK (the default timing set has 8). With a shorter WL the write data could not reach the DFI
-in time, so every command then takes one more cycle for WL of 4 to 7 CK and two more for 2 or 3 CK.
-Row commands, read and write columns and write data always move together, so their CK spacing on
-the DFI is the one the scheduler checked.
+The column search and the issue registers are the command delay D of section Scheduling (2 cycles
+with the default WL). Row commands, read and write columns and write data always move together, so
+their CK spacing on the DFI is the one the scheduler checked.
 
-A burst's beats leave the splitter and R one per cycle, so the mean beat of an unloaded 256-byte
-burst takes 3.5 cycles more. That leaves about 37.6 - 23.5 = 14 cycles (10 at 28.7 beats
-outstanding) for every wait in the splitter, the queues, the DRAM and on R, while the data bus and
-each port's R channel are 85% busy.
+R carries one beat per cycle, so the mean beat of an unloaded 256-byte burst trails its first beat
+by 3.5 cycles. That leaves about 33.5 - 14 - 3.5 = 16 cycles for every wait in the ports, the
+queues, the DRAM and on R, while the data bus and each port's R channel are 85% busy.
 
-Measured by ``perf_stream`` in ``make test`` (seed 1, default map), with the return cut-through:
+Measured by ``perf_stream`` in ``make test`` (seed 1, default map), with the page-match lookahead,
+the two-beat splitter, the direct command path and the return cut-through:
 
 =======================================================  ====================================
 Measure                                                  Value
 =======================================================  ====================================
-Unloaded page-miss read, AR to R (AR to RD)              24 cycles (15)
-Unloaded page-hit read, AR to R (AR to RD)               18 cycles (10)
-Loaded mean over the window                              40.8 cycles, 55,733 beats
-Beats per port before the queue, queued, after RD        9.4, 7.6, 11.4
-DFI data phases busy                                     69.66%
-Column commands per pseudo-channel per cycle             1.393 (PC0 and PC1)
-Activates, and those that reopen the last closed row     10,199 and 6,911 (5.5 columns per ACT)
+Unloaded page-miss read, AR to R (AR to RD)              19 cycles (11)
+Unloaded page-hit read, AR to R (AR to RD)               14 cycles (6)
+Loaded mean over the window                              35.0 cycles, 64,214 beats
+Beats per port before the queue, queued, after RD        6.0, 8.5, 13.6
+DFI data phases busy                                     80.24%
+Column commands per pseudo-channel per cycle             1.605 (PC0 and PC1)
+Activates, and those that reopen the last closed row     8,757 and 5,162 (7.3 columns per ACT)
+Reopening activates inside a pair of bursts, across      757, 4,410
+PREs from expired holds (CNT_HOLD_PRE)                   0
 =======================================================  ====================================
 
-The loaded mean falls by 1.5 cycles, against 4 for an unloaded read, because a beat that arrives
-while another beat is ahead of it on R, or a buffer read of its port is in flight, takes the
-buffer path.
+Release 1.0 measured 67.59%, a loaded mean of 42.3 cycles and 7,200 reopening activates of 10,274.
+The unloaded page hit is 8 cycles shorter. The loaded mean is still 1.5 cycles over the budget,
+because a beat that arrives while another beat is ahead of it on R, or a buffer read of its port is
+in flight, takes the buffer path.
 
 Idle data phases
 ~~~~~~~~~~~~~~~~
@@ -1732,8 +1736,8 @@ Idle data phases
 ``perf_stream`` gives each column slot (two per pseudo-channel per cycle, two data phases each) that
 carries no RD or WR one cause. It sees only the ports and the DRAM model. A read beat counts as
 queued from the first cycle in which it could issue unloaded until its RD. That cycle is its split
-cycle plus the unloaded page-hit delay from AR to RD, and a port splits one beat per cycle from its
-AR handshake on. The causes are tested in this order:
+cycle plus the unloaded page-hit delay from AR to RD, with up to two beats of a burst split per port
+and cycle, one per pseudo-channel. The causes are tested in this order:
 
 1. No read is queued in the pseudo-channel.
 2. Write or turnaround: a WR of the pseudo-channel was placed within WL + 2 + tWTR_L CK before the
@@ -1748,22 +1752,23 @@ AR handshake on. The causes are tested in this order:
 =========================  ==========  ==========
 Cause (share of phases)    PC0         PC1
 =========================  ==========  ==========
-No read queued             0.00%       0.01%
+No read queued             0.02%       0.01%
 Write or turnaround        0.00%       0.00%
-Refresh                    0.01%       0.03%
-Bank not open              1.17%       1.11%
-Bank in tRCD               10.82%      11.95%
-tCCD_L, one bank group     17.83%      15.79%
-Two reads from one port    0.50%       0.38%
-Ready, not issued          0.01%       1.07%
+Refresh                    0.03%       0.03%
+Bank not open              0.57%       0.42%
+Bank in tRCD               5.69%       5.53%
+tCCD_L, one bank group     12.57%      12.20%
+Two reads from one port    0.17%       0.16%
+Ready, not issued          0.71%       1.41%
 =========================  ==========  ==========
 
-Target 1 is missed at 69.66%. Fewer than two reads per open page wait in the queue, because 20.8 of
-a port's 28.4 outstanding beats sit before the queue or between RD and R. A page therefore closes
-with its last queued hit while the next beats of its stream are still in the port or the insert
-pipeline, and 68% of all activates reopen the row that was just closed. The two largest
-causes (tCCD_L and tRCD) both come from this shortage of queued reads, not from the map. Maps tried
-through the MAP_SEL registers gave 57% to 67%.
+Target 1 is missed at 80.24%. The lookahead keeps a page open across the gap inside a pair of
+bursts (757 of the 5,162 reopening activates are left there), and no hold ran out. The rest of the
+reopening activates come back to a page two bursts later, from an AR that the controller does not
+yet hold. The largest cause is now tCCD_L: a stream reads 512 bytes of one page per
+pseudo-channel before it moves to the other bank group of its pair, so a pseudo-channel often has
+ready reads in one bank group only. The default map is therefore the next thing to check against
+these figures, with targets 2 and 3 held.
 
 Read latency bound
 ------------------
