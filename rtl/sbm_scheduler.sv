@@ -640,17 +640,17 @@ module sbm_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      served_q          <= '0;
-      sched_act_event   <= '0;
-      sched_hit_event   <= '0;
-      sched_busy_phases <= '0;
+      served_q <= '0;
     end else begin
       served_q <= served_d;
-      sched_act_event <= act_event_d;
-      sched_hit_event <= hit_event_d;
-      sched_busy_phases <= {1'b0, issue_dram[0] && issue_dram[1], issue_dram[0] ^ issue_dram[1]} <<
-          1;
     end
   end
+
+  // The commands reach the DFI a cycle after the issue registers, so the events leave from a
+  // decode of those registers. A registered copy would be counted after its command is seen.
+  assign sched_act_event = act_event_d;
+  assign sched_hit_event = hit_event_d;
+  assign sched_busy_phases = {1'b0, issue_dram[0] && issue_dram[1], issue_dram[0] ^ issue_dram[1]} <<
+      1;
 
 endmodule
