@@ -279,7 +279,7 @@ module tb_regs;
 
     // the byte offset is ignored
     rd_check(12'h003, 32'h5342_0100);
-    rd_check(12'h012, 32'h81);
+    rd_check(12'h012, 32'h1081);
   endtask
 
   task automatic test_read_only();
