@@ -9,8 +9,9 @@ namespace sbm {
 namespace {
 
 // Unloaded page-hit read, AR handshake to first R beat, from the stage table of the specification:
-// AR to RD 8 with the direct command path and RD to R 8 with the return cut-through
-constexpr uint64_t kUnloadedHit = 16;
+// AR to RD 6 with the two-beat front end and the direct command path, RD to R 8 with the return
+// cut-through
+constexpr uint64_t kUnloadedHit = 14;
 
 uint32_t page_of(uint32_t location) { return location & ~uint32_t(kNumCols - 1); }
 
