@@ -1179,13 +1179,19 @@ module tb_pc;
     finish_scenario();
   endtask
 
-  // Random traffic with locality, refresh on, and run-time policy mode changes.
-  task automatic test_random(input int seed_offset);
+  // Random traffic with locality, refresh on, and run-time policy mode changes. A write latency
+  // under 8 CK makes the commands take the command stages, and tRTW follows it.
+  task automatic test_random(input int seed_offset, input int write_latency = 8);
     policy_mode_e modes[3];
     cfg = default_cfg();
     cfg.timing.refi = 16'd3200;
+    cfg.timing.wl = T_W'(write_latency);
+    if (int'(cfg.timing.rtw) < int'(cfg.timing.rl) + 2 - write_latency) begin
+      cfg.timing.rtw = T_W'(int'(cfg.timing.rl) + 2 - write_latency);
+    end
     modes = '{POLICY_ADAPTIVE, POLICY_CLOSED, POLICY_OPEN};
-    start($sformatf("random_%0d", seed_offset));
+    if (write_latency == 8) start($sformatf("random_%0d", seed_offset));
+    else start($sformatf("random_%0d_wl%0d", seed_offset, write_latency));
     enable_refresh();
     for (int round = 0; round < 120; round++) begin
       int bank;
@@ -1255,6 +1261,8 @@ module tb_pc;
     test_all_bank_refresh();
     test_random(0);
     test_random(1);
+    test_random(2, 5);
+    test_random(3, 2);
 
     $display("pc: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "pc: %0d errors", errors);
