@@ -331,10 +331,10 @@ class StreamTest : public CheckedTest {
   void stepped(Harness& h) override { hold_.check(h.cycle()); }
 
   void finish(Harness& h) override {
-    h.note("held pages: %llu holds, %llu closed by PRE or PREA (%llu of them for refresh), %llu ended by a column "
-           "with auto-precharge, longest %llu cycles from column to close, HOLD %llu",
+    h.note("held pages: %llu holds, %llu closed by PRE or PREA, %llu ended by a column with auto-precharge, %llu "
+           "closes followed by a refresh of the bank, longest %llu cycles from column to close, HOLD %llu",
            (unsigned long long)hold_.holds(), (unsigned long long)hold_.closed_by_precharge(),
-           (unsigned long long)hold_.closed_for_refresh(), (unsigned long long)hold_.closed_by_column(),
+           (unsigned long long)hold_.closed_by_column(), (unsigned long long)hold_.closed_for_refresh(),
            (unsigned long long)hold_.longest(), (unsigned long long)hold_.hold());
     CheckedTest::finish(h);
   }
