@@ -1,6 +1,6 @@
 # LAYOUT UNITS
-# Every unit under 40,000 cells after synthesis. The return buffer is laid out as one of its two
-# identical pseudo-channel halves, and the write queue and the scheduler at half their depths. The
+# Every unit whole, except that the return buffer is laid out as one of its two identical
+# pseudo-channel halves, and the write queue and the scheduler at half their depths. The
 # engine and top level are the sum of these units, so they are timed only by the top-level synthesis.
 PNR_UNITS ?= sbm_addr_map sbm_refresh sbm_init_power sbm_ecc_wrdata sbm_dfi_mux sbm_bank_timing \
              sbm_regs port_arb_read port_arb_write sbm_axi_port write_queue sbm_scheduler \
