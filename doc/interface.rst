@@ -680,8 +680,8 @@ pseudo-channel.
 A host read thus sees every write that entered the write queue before it, merged by byte, whether
 that write is issued or waits for its old data. An RMW read and a scrub see the writes older than
 their own write and none younger, because every younger write to the block waits for them. A scrub
-never writes stale data back, and a word once uncorrectable reads as uncorrectable until a write
-covers it whole.
+never writes stale data back, and a word read with an uncorrectable error is never written back
+with check bits that decode clean.
 
 Ordering models
 ~~~~~~~~~~~~~~~
@@ -1672,10 +1672,12 @@ port arbitration                         cycle in which it asks for its grant, s
                                          deadlock. Grant from registered credits into the insert lane
 Queue insert                     1       CAM write with the hit bit from the open-row table, queue
                                          view registered
-Search and issue registers       2       Column search on registered state, picks registered in
-                                         the issue registers
-Payload read, command            1       Payload read and command register of the issue pipeline
-DFI command register             1       Every command leaves the block from a flop
+Column search                    1       The search reads registered state only, so the picks are
+                                         registered before any unit acts on them
+Issue registers                  1       The picks are the commands. They go to the DFI command
+                                         register directly, with bank, row and column from the
+                                         queue view, while the payload (ID, return slot,
+                                         write-buffer slot) is read beside them
 Read latency (RL)                6       24 CK in the DRAM
 DFI capture and cut-through      1       Read data is registered once on arrival. In the next
                                          cycle the SEC-DED decoder checks each 64-bit word (with
@@ -1684,7 +1686,7 @@ DFI capture and cut-through      1       Read data is registered once on arrival
                                          is its port's next beat under the R rules is written into
                                          the R FIFO at once
 R FIFO                           1       R is driven from registers
-Total, AR to R                   16      AR to RD 8, RD to R 8
+Total, AR to R                   14      AR to RD 6, RD to R 8
 ===============================  ======  ==========================================================
 
 The cut-through only chooses where the data of a beat comes from. Every beat is still written to
@@ -1695,24 +1697,34 @@ when the R FIFO is full. That path adds 3 cycles (return-buffer write and pick, 
 write), or 4 for the first beat of an ID that the port has not been returning, which waits one more
 cycle for the head preselect.
 
+A column chosen in cycle t is on the DFI in cycle t+2, two cycles of command delay, when WL is at
+least 8 CK (the default timing set has 8). With a shorter WL the write data could not reach the DFI
+in time, so every command then takes one more cycle for WL of 4 to 7 CK and two more for 2 or 3 CK.
+Row commands, read and write columns and write data always move together, so their CK spacing on
+the DFI is the one the scheduler checked.
+
 A burst's beats leave the splitter and R one per cycle, so the mean beat of an unloaded 256-byte
-burst takes 3.5 cycles more. That leaves about 37.6 - 25.5 = 12 cycles (8 at 28.7 beats
+burst takes 3.5 cycles more. That leaves about 37.6 - 23.5 = 14 cycles (10 at 28.7 beats
 outstanding) for every wait in the splitter, the queues, the DRAM and on R, while the data bus and
 each port's R channel are 85% busy.
 
-Measured by ``perf_stream`` in ``make test`` (seed 1, default map):
+Measured by ``perf_stream`` in ``make test`` (seed 1, default map), with the return cut-through:
 
 =======================================================  ====================================
 Measure                                                  Value
 =======================================================  ====================================
-Unloaded page-miss read, AR to R (AR to RD)              27 cycles (15)
-Unloaded page-hit read, AR to R (AR to RD)               22 cycles (10)
-Loaded mean over the window                              42.3 cycles, 54,091 beats
-Beats per port before the queue, queued, after RD        9.1, 7.2, 12.3
-DFI data phases busy                                     67.59%
-Column commands per pseudo-channel per cycle             1.352 (PC0 and PC1)
-Activates, and those that reopen the last closed row     10,274 and 7,200 (5.3 columns per ACT)
+Unloaded page-miss read, AR to R (AR to RD)              24 cycles (15)
+Unloaded page-hit read, AR to R (AR to RD)               18 cycles (10)
+Loaded mean over the window                              40.8 cycles, 55,733 beats
+Beats per port before the queue, queued, after RD        9.4, 7.6, 11.4
+DFI data phases busy                                     69.66%
+Column commands per pseudo-channel per cycle             1.393 (PC0 and PC1)
+Activates, and those that reopen the last closed row     10,199 and 6,911 (5.5 columns per ACT)
 =======================================================  ====================================
+
+The loaded mean falls by 1.5 cycles, against 4 for an unloaded read, because a beat that arrives
+while another beat is ahead of it on R, or a buffer read of its port is in flight, takes the
+buffer path.
 
 Idle data phases
 ~~~~~~~~~~~~~~~~
@@ -1736,20 +1748,20 @@ AR handshake on. The causes are tested in this order:
 =========================  ==========  ==========
 Cause (share of phases)    PC0         PC1
 =========================  ==========  ==========
-No read queued             0.02%       0.15%
+No read queued             0.00%       0.01%
 Write or turnaround        0.00%       0.00%
-Refresh                    0.04%       0.04%
-Bank not open              1.79%       1.45%
-Bank in tRCD               13.13%      14.21%
-tCCD_L, one bank group     16.84%      15.17%
-Two reads from one port    0.56%       0.39%
-Ready, not issued          0.01%       0.99%
+Refresh                    0.01%       0.03%
+Bank not open              1.17%       1.11%
+Bank in tRCD               10.82%      11.95%
+tCCD_L, one bank group     17.83%      15.79%
+Two reads from one port    0.50%       0.38%
+Ready, not issued          0.01%       1.07%
 =========================  ==========  ==========
 
-Target 1 is missed at 67.59%. Fewer than two reads per open page wait in the queue, because 21.4 of
-a port's 28.6 outstanding beats sit before the queue or between RD and R. A page therefore closes
+Target 1 is missed at 69.66%. Fewer than two reads per open page wait in the queue, because 20.8 of
+a port's 28.4 outstanding beats sit before the queue or between RD and R. A page therefore closes
 with its last queued hit while the next beats of its stream are still in the port or the insert
-pipeline, and 70% of all activates reopen the row that was just closed. The two largest
+pipeline, and 68% of all activates reopen the row that was just closed. The two largest
 causes (tCCD_L and tRCD) both come from this shortage of queued reads, not from the map. Maps tried
 through the MAP_SEL registers gave 57% to 67%.
 

@@ -8,8 +8,9 @@
 namespace sbm {
 namespace {
 
-// Unloaded page-hit read, AR handshake to first R beat, the total of the specification's stage table
-constexpr uint64_t kUnloadedHit = 18;
+// Unloaded page-hit read, AR handshake to first R beat, from the stage table of the specification:
+// AR to RD 8 with the direct command path and RD to R 8 with the return cut-through
+constexpr uint64_t kUnloadedHit = 16;
 
 uint32_t page_of(uint32_t location) { return location & ~uint32_t(kNumCols - 1); }
 
@@ -52,9 +53,13 @@ class HoldChecker : public Listener {
   // The hold of a column chosen in cycle c runs out in cycle c + 1 + HOLD, and its PRE is chosen
   // from then on and driven after the command delay. The slack covers the row phase of PC1 and a
   // row slot taken by refresh work or by the PRE of another bank whose hold ran out in the same
-  // cycle.
+  // cycle. The command delay is 4 cycles at most (2 with the direct command path and the default
+  // WL), and only the deadlines after a POLICY write depend on it, so the larger value is taken.
   static constexpr uint64_t kCommandDelay = 4;
   static constexpr uint64_t kSlack = 3;
+
+  // A refresh that closed a held bank follows the close within tRAS and tRP of the default set
+  static constexpr uint64_t kRefreshAfterClose = 24;
 
   struct Held {
     bool active = false;
@@ -83,7 +88,7 @@ class HoldChecker : public Listener {
 
   uint64_t holds() const { return holds_; }
   uint64_t closed_by_precharge() const { return closed_pre_; }    // held bank closed by PRE or PREA
-  uint64_t closed_for_refresh() const { return closed_refresh_; }  // ... and refreshed next
+  uint64_t closed_for_refresh() const { return closed_refresh_; }  // held bank closed, then refreshed
   uint64_t closed_by_column() const { return closed_ap_; }
   uint64_t longest() const { return longest_; }                    // column to close of a held bank
 
@@ -183,13 +188,15 @@ class HoldChecker : public Listener {
         for (int bank = 0; bank < kNumBanks; bank++) close(pc, bank, true, command.cycle);
         break;
       case DramOp::kRefPb:
-        if (after_pre_[pc][command.bank]) closed_refresh_++;
+        if (after_pre_[pc][command.bank] && command.cycle <= closed_at_[pc][command.bank] + kRefreshAfterClose) {
+          closed_refresh_++;
+        }
         after_pre_[pc][command.bank] = false;
         close(pc, command.bank, false, command.cycle);
         break;
       case DramOp::kRefAb:
         for (int bank = 0; bank < kNumBanks; bank++) {
-          if (after_pre_[pc][bank]) closed_refresh_++;
+          if (after_pre_[pc][bank] && command.cycle <= closed_at_[pc][bank] + kRefreshAfterClose) closed_refresh_++;
           after_pre_[pc][bank] = false;
           close(pc, bank, false, command.cycle);
         }
@@ -227,6 +234,7 @@ class HoldChecker : public Listener {
       if (precharge) {
         closed_pre_++;
         after_pre_[pc][bank] = true;
+        closed_at_[pc][bank] = cycle;
       }
     }
     held = Held();
@@ -250,6 +258,8 @@ class HoldChecker : public Listener {
     if (command.ap) {
       if (held.active) {
         closed_ap_++;
+        after_pre_[pc][command.bank] = true;
+        closed_at_[pc][command.bank] = command.cycle;
         longest_ = std::max(longest_, command.cycle - held.column);
       }
       held = Held();
@@ -283,7 +293,8 @@ class HoldChecker : public Listener {
   uint64_t changed_ = 0;                     // first cycle of the last POLICY change
   std::map<uint32_t, Accesses> accesses_;    // by location
   Held held_[kNumPc][kNumBanks];
-  bool after_pre_[kNumPc][kNumBanks] = {};
+  bool after_pre_[kNumPc][kNumBanks] = {};   // held bank closed, no ACT since
+  uint64_t closed_at_[kNumPc][kNumBanks] = {};
   bool strict_[kNumPc][kNumBanks] = {};
   uint64_t holds_ = 0;
   uint64_t closed_pre_ = 0;
@@ -520,7 +531,8 @@ SBM_REGISTER_TEST("stream_hold_bypass_limit", StreamHoldBypassLimit);
 // POSTPONE_LIMIT 1 makes every due refresh urgent at once, PULLIN_LIMIT 0 keeps refresh from being
 // pulled in while the queues are empty, and a short tREFI brings a refresh to some bank every 32
 // cycles, while four ports stream one burst at a time to random pages. Urgent refreshes then land
-// on held banks, which must close for them, and the debt must stay in bounds.
+// on held banks, which must close for them by PRE or by the auto-precharge of their next column,
+// and the debt must stay in bounds.
 class StreamHoldRefreshUrgent : public StreamTest {
   void run(Harness& h) override {
     refresh_.postpone_limit = 1;
@@ -534,7 +546,7 @@ class StreamHoldRefreshUrgent : public StreamTest {
     traffic_.stop();
     settle(h, 20000, "refresh run");
     h.note("largest refresh debt seen by the DRAM model: %lld", (long long)h.dram().max_refresh_debt());
-    reached(h, refreshed, 3, "held banks closed by PRE and then refreshed");
+    reached(h, refreshed, 3, "held banks closed and then refreshed before their next ACT");
   }
   uint64_t budget() const override { return 400000; }
 };
