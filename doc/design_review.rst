@@ -225,13 +225,14 @@ its bank (``pipe_act_column_next_cycle``), a column with auto-precharge followed
 same bank (``pipe_ap_close_new_hit``), and a write that releases a read waiting on it
 (``pipe_raw_release``).
 
-Three covering tests still fail and are listed in the README (section Known issues):
-``perf_stream`` (R11, S1 and P5, target 1 is missed with the hash on and the new map),
-``bypass_limit_1`` (P3, target 4 is met, but its separated-hit phase sees no bypassing hit in the
-cycle after a hit) and ``pipe_act_column_next_cycle`` (the two-stage loop gives no column in the
-cycle after its ACT). ``batch_read_turn`` (C2) passes since the test counts only reads that the
-specification guarantees to be queued. The synthesis runs named for R9 and R10 show that the pick
-and the RAW lookup are no longer the worst paths, but the full design does not meet 360 MHz yet.
+Two covering tests still fail and are listed in the README (section Known issues):
+``perf_stream`` (R11, S1 and P5, target 1 is missed, now at 80.24%) and
+``pipe_act_column_next_cycle`` (the two-stage loop gives no column in the cycle after its ACT).
+``bypass_limit_1`` (P3) passes since the exact near-limit block of the streaming revision.
+``batch_read_turn`` (C2) passes since the test counts only reads that the specification guarantees
+to be queued. The synthesis runs named for R9 and R10 show that the pick and the RAW lookup are no
+longer the worst paths. The full design meets 360 MHz by the layout estimate of synthesis, and not
+with ideal clocks.
 
 Review of the streaming revision
 --------------------------------
