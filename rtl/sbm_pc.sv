@@ -230,7 +230,8 @@ module sbm_pc
           rq_entries: rq_credit,
           wq_entries: wq_credit,
           wbuf_even: wq_wbuf_even_credit,
-          wbuf_odd: wq_wbuf_odd_credit
+          wbuf_odd: wq_wbuf_odd_credit,
+          rmw_entries: '0
       };
 
   assign pc_pwr_status = '{
@@ -245,7 +246,9 @@ module sbm_pc
           bypass: policy_bypass_event,
           policy_disable: policy_disable_event,
           hold_pre: sched_hold_pre_event,
-          busy_phases: sched_busy_phases
+          busy_phases: sched_busy_phases,
+          scrub_read: '0,
+          scrub_wb: '0
       };
 
 endmodule

@@ -64,6 +64,8 @@ package sbm_pkg;
   localparam int unsigned ECC_PHASE_WORDS = DFI_DATA_W / ECC_DATA_W;
   localparam int unsigned DFI_ECC_W = ECC_PHASE_WORDS * ECC_CHECK_W;  // check bits per phase
   localparam int unsigned SCRUB_INTERVAL_W = 24;
+  localparam int unsigned RMW_ENTRIES = 8;  // RMW data buffer entries per pseudo-channel
+  localparam int unsigned RMW_IDX_W = $clog2(RMW_ENTRIES);
 
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
@@ -150,6 +152,7 @@ package sbm_pkg;
     bank_t bank;
     row_t row;
     col_t col;
+    logic scrub;  // scrub write: empty mask, no write-buffer slot
     logic [AXI_STRB_W-1:0] strb;
     logic [AXI_DATA_W-1:0] data;
   } wr_insert_t;
@@ -160,6 +163,7 @@ package sbm_pkg;
     logic [1:0] wq_entries;  // write-queue entries freed this cycle
     logic [1:0] wbuf_even;  // even write-buffer slots freed this cycle
     logic [1:0] wbuf_odd;  // odd write-buffer slots freed this cycle
+    logic [1:0] rmw_entries;  // RMW buffer entries freed this cycle
   } queue_credit_t;
 
   // QUEUE VIEW FOR THE SCHEDULER AND POLICY
@@ -282,12 +286,16 @@ package sbm_pkg;
     logic en;
     logic [DFI_DATA_W-1:0] data;
     logic [DFI_MASK_W-1:0] mask;  // 1 = byte is not written
+    logic [ECC_PHASE_WORDS-1:0] poison;  // word gets the poison pattern in its check bits
   } wrdata_phase_t;
 
   // Read issued to the return path, in issue order within a cycle (lane 0 first)
   typedef struct packed {
     logic valid;
     logic fwd;
+    logic rmw;  // old data of a partial or scrub write: to the RMW buffer, not to a port
+    logic scrub;  // the RMW read of a scrub write
+    logic [RMW_IDX_W-1:0] rmw_entry;
     logic [PORT_W-1:0] port;
     logic [RBUF_SLOT_W-1:0] slot;
     bank_t bank;  // DRAM reads: address of the column, for the error log
@@ -311,6 +319,8 @@ package sbm_pkg;
     logic policy_disable;  // a bank became bypass-limited
     logic hold_pre;  // PRE chosen because a hold ran out
     logic [2:0] busy_phases;  // DFI data phases of this pseudo-channel carrying data
+    logic [1:0] scrub_read;  // RMW reads of scrub writes issued this cycle
+    logic [1:0] scrub_wb;  // scrub write-backs issued this cycle
   } pc_event_t;
 
   // SEC-DED CODE
@@ -360,6 +370,32 @@ package sbm_pkg;
     logic [ECC_WORD_W-1:0] word;
     logic [ECC_CHECK_W-1:0] flip;
   } ecc_inject_t;
+
+  // READ-MODIFY-WRITE AND PATROL SCRUB
+  // Old data of an RMW read, decoded, from the read return into its pseudo-channel's RMW buffer.
+  // Forwarded old data arrive the same way and are clean.
+  typedef struct packed {
+    logic valid;
+    logic [RMW_IDX_W-1:0] entry;
+    logic [ECC_BLOCK_WORDS-1:0] ce;  // word had a corrected error
+    logic [ECC_BLOCK_WORDS-1:0] ue;  // word is uncorrectable, data as read
+    logic [AXI_DATA_W-1:0] data;
+  } rmw_fill_t;
+
+  // RMW buffer read for the write data of a column slot, beside its write-buffer read
+  typedef struct packed {
+    logic valid;
+    logic scrub;  // no host bytes: the old data are written back alone
+    logic [RMW_IDX_W-1:0] entry;
+  } rmw_read_t;
+
+  // Scrub access of one pseudo-channel, the lowest requester of its write arbiter
+  typedef struct packed {
+    logic valid;
+    bank_t bank;
+    row_t row;
+    col_t col;
+  } scrub_req_t;
 
   // REGISTER ADDRESSES
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;

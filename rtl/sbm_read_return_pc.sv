@@ -94,6 +94,9 @@ module sbm_read_return_pc
     assign tag_head[l] = '{
             valid: tag_mem_q[tag_rd_ptr_q][l].valid,
             fwd: tag_mem_q[tag_rd_ptr_q][l].fwd,
+            rmw: 1'b0,
+            scrub: 1'b0,
+            rmw_entry: '0,
             port: tag_mem_q[tag_rd_ptr_q][l].port,
             slot: tag_mem_q[tag_rd_ptr_q][l].slot,
             bank: tag_addr_mem_q[tag_rd_ptr_q][l].bank,

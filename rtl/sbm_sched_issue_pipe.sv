@@ -209,6 +209,9 @@ module sbm_sched_issue_pipe
         rd_s2[s] <= '{
             valid: col_s1[s].valid && !col_s1[s].write,
             fwd: col_s1[s].fwd,
+            rmw: 1'b0,
+            scrub: 1'b0,
+            rmw_entry: '0,
             port: rq_issue[s].port,
             slot: rq_issue[s].slot,
             bank: col_s1[s].fwd ? '0 : col_s1[s].bank,
@@ -256,12 +259,14 @@ module sbm_sched_issue_pipe
     assign beat0[s] = '{
             en: 1'b1,
             data: wq_wbuf_data[s][DFI_DATA_W-1:0],
-            mask: ~wq_wbuf_strb[s][DFI_MASK_W-1:0]
+            mask: ~wq_wbuf_strb[s][DFI_MASK_W-1:0],
+            poison: '0
         };
     assign beat1[s] = '{
             en: 1'b1,
             data: wq_wbuf_data[s][AXI_DATA_W-1:DFI_DATA_W],
-            mask: ~wq_wbuf_strb[s][AXI_STRB_W-1:DFI_MASK_W]
+            mask: ~wq_wbuf_strb[s][AXI_STRB_W-1:DFI_MASK_W],
+            poison: '0
         };
   end
 

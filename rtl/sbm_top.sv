@@ -364,6 +364,7 @@ module sbm_top
       assign wr_insert[c][l].bank  = wr_lane_access.addr.bank;
       assign wr_insert[c][l].row   = wr_lane_access.addr.row;
       assign wr_insert[c][l].col   = wr_lane_access.addr.col;
+      assign wr_insert[c][l].scrub = 1'b0;
       assign wr_insert[c][l].strb  = wr_lane_access.strb;
       assign wr_insert[c][l].data  = wr_lane_access.data;
     end

@@ -365,6 +365,7 @@ module tb_pc;
           bank: bank_t'(requests[id].bank),
           row: row_t'(requests[id].row),
           col: col_t'(requests[id].col),
+          scrub: 1'b0,
           strb: requests[id].strb,
           data: requests[id].data
       };

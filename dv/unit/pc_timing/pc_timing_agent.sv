@@ -228,6 +228,7 @@ module pc_timing_agent
             bank: bank_t'(r.bank),
             row: row_t'(r.row),
             col: col_t'(r.col),
+            scrub: 1'b0,
             strb: '1,
             data: {8{32'(r.row * 64 + r.col)}}
         };
