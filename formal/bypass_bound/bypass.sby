@@ -5,15 +5,15 @@ reach
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 1
 prove8: mode prove
-prove8: depth 3
+prove8: depth 1
 reach: mode cover
 reach: depth 16
 
 [engines]
-prove: smtbmc yices
-prove8: smtbmc yices
+prove: smtbmc bitwuzla
+prove8: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

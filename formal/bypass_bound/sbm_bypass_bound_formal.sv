@@ -302,19 +302,18 @@ module sbm_bypass_bound_formal
   } tally_t;
 
   function automatic logic [DEPTH-1:0] bypassed(input q_view_t [DEPTH-1:0] view, input logic write,
-                                                input col_issue_t [COL_SLOTS-1:0] issue,
-                                                input logic [COL_SLOTS-1:0][DEPTH-1:0] named);
+                                                input col_issue_t issue,
+                                                input logic [DEPTH-1:0] named);
     logic [DEPTH-1:0] result;
-    result = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      for (int s = 0; s < COL_SLOTS; s++) begin
-        for (int j = i + 1; j < DEPTH; j++) begin
-          if (issue[s].valid && !issue[s].fwd && issue[s].write == write && named[s][j] &&
-              issue[s].bank == view[i].bank && view[i].ready && !view[i].hit && !view[i].fwd) begin
-            result[i] = 1'b1;
-          end
-        end
+    logic             younger;
+    result  = '0;
+    younger = 1'b0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (issue.valid && !issue.fwd && issue.write == write && younger &&
+          issue.bank == view[i].bank && view[i].ready && !view[i].hit && !view[i].fwd) begin
+        result[i] = 1'b1;
       end
+      if (named[i]) younger = 1'b1;
     end
     return result;
   endfunction
@@ -336,13 +335,20 @@ module sbm_bypass_bound_formal
     return next;
   endfunction
 
-  logic   [DEPTH-1:0] rq_passed;
-  logic   [DEPTH-1:0] wq_passed;
-  tally_t             rq_tally_q;
-  tally_t             wq_tally_q;
+  logic   [COL_SLOTS-1:0][DEPTH-1:0] rq_passed_by;
+  logic   [COL_SLOTS-1:0][DEPTH-1:0] wq_passed_by;
+  logic   [    DEPTH-1:0]            rq_passed;
+  logic   [    DEPTH-1:0]            wq_passed;
+  tally_t                            rq_tally_q;
+  tally_t                            wq_tally_q;
 
-  assign rq_passed = bypassed(rq_view[DEPTH-1:0], 1'b0, sched_col_issue, rq_named);
-  assign wq_passed = bypassed(wq_view[DEPTH-1:0], 1'b1, sched_col_issue, wq_named);
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_passed
+    assign rq_passed_by[s] = bypassed(rq_view[DEPTH-1:0], 1'b0, sched_col_issue[s], rq_named[s]);
+    assign wq_passed_by[s] = bypassed(wq_view[DEPTH-1:0], 1'b1, sched_col_issue[s], wq_named[s]);
+  end
+
+  assign rq_passed = rq_passed_by[0] | rq_passed_by[1];
+  assign wq_passed = wq_passed_by[0] | wq_passed_by[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,10 +410,8 @@ module sbm_bypass_bound_formal
   end
 
   // QUEUE INVARIANTS
-  // The reorder CAM proof shows these for the CAM alone, under the same push and issue rules as
-  // here, so they are taken as given: packed entries, payload pointers unique and the free list
-  // exactly the unused ones, the count of valid entries, and issued marks and ready bits as the
-  // CAM defines them.
+  // The reorder CAM proof shows these for the CAM alone at four entries. They are asserted here as
+  // well, so each task proves them at its own size before the induction step relies on them.
   function automatic logic [DEPTH-1:0] valid_bits(input q_view_t [DEPTH-1:0] view);
     logic [DEPTH-1:0] bits;
     for (int i = 0; i < DEPTH; i++) bits[i] = view[i].valid;
@@ -427,29 +431,40 @@ module sbm_bypass_bound_formal
     if (rst_n && started_q) begin
       for (int i = 0; i < DEPTH; i++) begin
         if (i + 1 < DEPTH) begin
-          assume (rq_view[i].valid || !rq_view[i+1].valid);
-          assume (wq_view[i].valid || !wq_view[i+1].valid);
+          assert (rq_view[i].valid || !rq_view[i+1].valid);
+          assert (wq_view[i].valid || !wq_view[i+1].valid);
         end
         for (int j = i + 1; j < DEPTH; j++) begin
-          assume (!(rq_view[i].valid && rq_view[j].valid && rq_view[i].ptr == rq_view[j].ptr));
-          assume (!(wq_view[i].valid && wq_view[j].valid && wq_view[i].ptr == wq_view[j].ptr));
+          assert (!(rq_view[i].valid && rq_view[j].valid && rq_view[i].ptr == rq_view[j].ptr));
+          assert (!(wq_view[i].valid && wq_view[j].valid && wq_view[i].ptr == wq_view[j].ptr));
         end
-        assume (rq_view[i].valid || (!rq_view[i].ready && !rq_view[i].issued));
-        assume (wq_view[i].valid || (!wq_view[i].ready && !wq_view[i].issued));
-        assume (!(rq_view[i].ready && rq_view[i].issued));
-        assume (!(wq_view[i].ready && wq_view[i].issued));
-        assume (wq_view[i].ready == (wq_view[i].valid && !wq_view[i].issued));
+        assert (rq_view[i].valid || (!rq_view[i].ready && !rq_view[i].issued));
+        assert (wq_view[i].valid || (!wq_view[i].ready && !wq_view[i].issued));
+        assert (!(rq_view[i].ready && rq_view[i].issued));
+        assert (!(wq_view[i].ready && wq_view[i].issued));
+        assert (wq_view[i].ready == (wq_view[i].valid && !wq_view[i].issued));
+        assert (rq_view[i].ready == (rq_view[i].valid && !rq_view[i].issued &&
+                                     !u_rq_cam.wait_q[i]));
       end
-      assume (u_rq_cam.free_q == ~used_pointers(rq_view[DEPTH-1:0]));
-      assume (u_wq_cam.free_q == ~used_pointers(wq_view[DEPTH-1:0]));
-      assume (32'(rq_count) == 32'($countones(valid_bits(rq_view[DEPTH-1:0]))));
-      assume (32'(wq_count) == 32'($countones(valid_bits(wq_view[DEPTH-1:0]))));
+      for (int k = 0; k < COL_SLOTS; k++) begin
+        assert ((u_rq_cam.issued_by_q[k] & ~valid_bits(rq_view[DEPTH-1:0])) == '0);
+        assert ((u_wq_cam.issued_by_q[k] & ~valid_bits(wq_view[DEPTH-1:0])) == '0);
+        assert ((u_rq_cam.issued_by_q[k] & (u_rq_cam.issued_by_q[k] - DEPTH'(1))) == '0);
+        assert ((u_wq_cam.issued_by_q[k] & (u_wq_cam.issued_by_q[k] - DEPTH'(1))) == '0);
+      end
+      assert ((u_rq_cam.issued_by_q[0] & u_rq_cam.issued_by_q[1]) == '0);
+      assert ((u_wq_cam.issued_by_q[0] & u_wq_cam.issued_by_q[1]) == '0);
+      assert (u_rq_cam.free_q == ~used_pointers(rq_view[DEPTH-1:0]));
+      assert (u_wq_cam.free_q == ~used_pointers(wq_view[DEPTH-1:0]));
+      assert (32'(rq_count) == 32'($countones(valid_bits(rq_view[DEPTH-1:0]))));
+      assert (32'(wq_count) == 32'($countones(valid_bits(wq_view[DEPTH-1:0]))));
     end
   end
 
   // HARNESS INVARIANTS
   // Stepping stones for the solver: no count on a request that waits on a write, no hit on a
-  // forwarded read, and the harness's pop flags on exactly the issued entries.
+  // forwarded read, the harness's pop flags on exactly the issued entries, and the two issue slots
+  // on different entries, in different bank groups when both are DRAM columns.
   always_comb begin
     if (rst_n && started_q) begin
       for (int i = 0; i < DEPTH; i++) begin
@@ -462,6 +477,43 @@ module sbm_bypass_bound_formal
         end
         if (wq_view[i].valid) assert (wq_tally_q.pop[i] == wq_view[i].issued);
       end
+      if (sched_col_issue[0].valid && sched_col_issue[1].valid) begin
+        assert (sched_col_issue[0].ptr != sched_col_issue[1].ptr);
+      end
+      if (dram_column[0] && dram_column[1]) begin
+        assert (sched_col_issue[0].bank[BANK_W-1:BA_W] != sched_col_issue[1].bank[BANK_W-1:BA_W]);
+      end
+    end
+  end
+
+  // NEAR-LIMIT BLOCK
+  // A column of the issue registers that passes a waiting request one short of the limit takes it
+  // to the limit, so every younger entry of its bank in the search queue must be near-blocked. This
+  // is what the registered pass flags of the policy carry from the cycle of the choice, and it lets
+  // the induction step start from any state.
+  logic [DEPTH-1:0] near_exposed;
+
+  always_comb begin
+    near_exposed = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      logic behind_near;
+      behind_near = 1'b0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (behind_near && cur_view[i].valid && !cur_view[i].fwd &&
+            cur_view[i].bank == sched_col_issue[s].bank) begin
+          near_exposed[i] = 1'b1;
+        end
+        if ((sched_dir_write ? wq_passed_by[s][i] : rq_passed_by[s][i]) &&
+            cur_view[i].bypass == cfg.bypass_limit - BYPASS_W'(1)) begin
+          behind_near = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && started_q) begin
+      assert ((near_exposed & ~policy_near_blocked[DEPTH-1:0]) == '0);
     end
   end
 
