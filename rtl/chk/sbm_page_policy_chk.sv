@@ -547,6 +547,42 @@ module sbm_page_policy_chk
         ref_column[s] && ref_found[s] |-> ref_named_entry[s].hit);
   end
 
+  // NEAR-LIMIT BLOCK BY BANK
+  // A column of the issue registers that passes a waiting request one short of the limit takes it
+  // to the limit, so every younger entry of that bank in the search queue must be near-blocked.
+  logic [QUEUE_DEPTH-1:0] near_exposed;
+
+  always_comb begin
+    near_exposed = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      logic behind_near;
+      behind_near = 1'b0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        q_view_t entry;
+        logic    waits_near;
+        entry = view_of(sched_dir_write, i);
+        waits_near = takes_page(entry, sched_dir_write) && !entry.hit &&
+            32'(entry.bypass) + 1 == 32'(cfg.bypass_limit);
+        if (behind_near && entry.valid && entry.bank == sched_col_issue[s].bank &&
+            (sched_dir_write || !entry.fwd)) begin
+          near_exposed[i] = 1'b1;
+        end
+        if (ref_column[s] && ref_found[s] && sched_col_issue[s].write == sched_dir_write &&
+            i < ref_pos[s] && waits_near && entry.bank == sched_col_issue[s].bank) begin
+          behind_near = 1'b1;
+        end
+      end
+    end
+  end
+
+  near_limit_pass_blocks_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) (near_exposed & ~policy_near_blocked) == '0)
+  else
+    $error(
+        "page policy: entries %h behind a request taken to the limit are not near-blocked",
+        near_exposed & ~policy_near_blocked
+    );
+
   // BYPASS BOUND
   logic [BYPASS_W-1:0] limit_q;
   logic                limit_dropped_q;
