@@ -450,6 +450,32 @@ do not exist yet, so only the model runs cover these findings today.
      - A completion takes no data-bus slot and needs no batch, so it goes in either direction.
      - ``ecc_scrub_ue_read_waits`` (not yet built), ``rmw_complete_dir`` (``make model``)
 
+Review of the code
+------------------
+
+Findings against the code and its checks, after the reviews of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR1
+     - The bypass bound was proved at 4 entries only. On the narrower near-limit block with
+       changing limits, the 8-entry task had not decided its induction step after 30 minutes, so it
+       was not run, and no proof covered a queue in which more than four requests share a bank.
+     - Proof gap
+     - The harness asserts, and proves, the invariants that a one-cycle induction step needs: the
+       near-limit block by bank at the policy's outputs, the slots of the issue registers on
+       different entries, and the CAM's own invariants. Both sizes decide within the limit of a
+       task.
+     - ``bypass_bound_bypass_prove8`` and ``bypass_bound_bypass_prove`` (``make formal``),
+       ``sbm_page_policy_chk.near_limit_pass_blocks_bank``
+
 Test plan
 ---------
 
