@@ -488,9 +488,9 @@ module sbm_bypass_bound_formal
 
   // NEAR-LIMIT BLOCK
   // A column of the issue registers that passes a waiting request one short of the limit takes it
-  // to the limit, so every younger entry of its bank in the search queue must be near-blocked. This
-  // is what the registered pass flags of the policy carry from the cycle of the choice, and it lets
-  // the induction step start from any state.
+  // to the limit, so every younger entry of its bank in the search queue must be near-blocked. The
+  // policy carries this in registered pass flags from the cycle of the choice. Stating it at the
+  // outputs gives the one-cycle induction step that history without reading the flags.
   logic [DEPTH-1:0] near_exposed;
 
   always_comb begin
