@@ -17,5 +17,6 @@ rtl/chk/sbm_dfi_power_chk.sv
 rtl/chk/sbm_read_return_pc_chk.sv
 rtl/chk/sbm_read_return_chk.sv
 rtl/chk/sbm_rmw_buffer_chk.sv
+rtl/chk/sbm_scrub_chk.sv
 rtl/chk/sbm_bypass_bound_chk.sv
 rtl/chk/sbm_ecc_wrdata_chk.sv

@@ -18,6 +18,7 @@ rtl/sbm_port_arb.sv
 rtl/sbm_read_return_pc.sv
 rtl/sbm_read_return.sv
 rtl/sbm_rmw_buffer.sv
+rtl/sbm_scrub.sv
 rtl/sbm_reorder_cam.sv
 rtl/sbm_read_queue.sv
 rtl/sbm_write_queue.sv
