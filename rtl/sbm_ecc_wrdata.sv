@@ -95,20 +95,25 @@ module sbm_ecc_wrdata
   end
 
   // CHECK BITS
+  // A poisoned word keeps the encoding of its data XOR a fixed even-weight pattern, so every later
+  // read of it decodes as uncorrectable whatever the data.
   for (genvar k = 0; k < NUM_PHASES; k++) begin : g_phase
     logic [DFI_ECC_W-1:0] check;
+    logic [DFI_ECC_W-1:0] poison;
 
     for (genvar w = 0; w < ECC_PHASE_WORDS; w++) begin : g_word
       sbm_ecc_encode u_encode (
           .data (pc_wrdata[k].data[ECC_DATA_W*w+:ECC_DATA_W]),
           .check(check[ECC_CHECK_W*w+:ECC_CHECK_W])
       );
+
+      assign poison[ECC_CHECK_W*w+:ECC_CHECK_W] = pc_wrdata[k].poison[w] ? ECC_POISON : '0;
     end
 
     always_comb begin
       ecc_wrdata[k] = pc_wrdata[k];
       if (ecc_enable) begin
-        ecc_wrdata[k].mask = check ^ phase_flip[k];
+        ecc_wrdata[k].mask = check ^ poison ^ phase_flip[k];
       end
     end
   end

@@ -85,6 +85,10 @@ module tb_ecc_wrdata;
   int                     injections = 0;
   int                     injections_checked = 0;
   int                     bursts_checked = 0;
+  int                     poisoned_checked = 0;
+
+  // The specification's poison pattern: check bits 0 and 1 inverted
+  localparam logic [ECC_CHECK_W-1:0] POISON_PATTERN = 8'h03;
 
   task automatic drive_cycle(input int density);
     bit started;
@@ -118,6 +122,7 @@ module tb_ecc_wrdata;
     for (int k = 0; k < NUM_PHASES; k++) begin
       pc_wrdata[k].data = {$urandom(), $urandom(), $urandom(), $urandom()};
       pc_wrdata[k].mask = DFI_MASK_W'($urandom());
+      for (int w = 0; w < ECC_PHASE_WORDS; w++) pc_wrdata[k].poison[w] = ($urandom_range(4) == 0);
     end
   endtask
 
@@ -158,6 +163,12 @@ module tb_ecc_wrdata;
         end else begin
           flip = '0;
           word = '0;
+        end
+        for (int w = 0; w < ECC_PHASE_WORDS; w++) begin
+          if (pc_wrdata[k].poison[w]) begin
+            expected[ECC_CHECK_W*w+:ECC_CHECK_W] ^= POISON_PATTERN;
+            poisoned_checked++;
+          end
         end
         if (flip != '0 && phase_second[k] == word[1]) begin
           expected[ECC_CHECK_W*word[0]+:ECC_CHECK_W] ^= flip;
@@ -228,9 +239,11 @@ module tb_ecc_wrdata;
 
     check(injections_checked > 100, $sformatf("only %0d injected words checked", injections_checked
           ));
+    check(poisoned_checked > 100, $sformatf("only %0d poisoned words checked", poisoned_checked));
     $display(
         "ecc_wrdata: %0d bursts, %0d phases checked with ECC on, %0d injections armed, %0d words injected",
         burst_count, bursts_checked, injections, injections_checked);
+    $display("ecc_wrdata: %0d poisoned words checked", poisoned_checked);
     $display("ecc_wrdata: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "ecc_wrdata: failed");
     $finish;
