@@ -20,8 +20,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fire_write'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fwd_s1'*"
 
-// The check bits of read data go to the read-return decoder, which is not yet connected.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_top.sv" -match "*dfi_rddata_ecc*"
+// The RMW fills go to the pseudo-channels, whose ports for them are not yet connected.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_top.sv" -match "*'rr_rmw_fill'*"
 
 // ECC_CTRL.EN and the init table's ECC mode bit load the static ecc_enable input at the clock edges
 // in reset, because their reset value is an input.

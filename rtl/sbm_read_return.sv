@@ -17,6 +17,7 @@ module sbm_read_return
     output logic       [NUM_PORTS-1:0][     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data,
     output logic       [NUM_PORTS-1:0][     NUM_PC-1:0]                  rr_fill_err,
     output ecc_event_t [   NUM_PC-1:0][ ECC_EVENTS-1:0]                  rr_ecc_event,
+    output rmw_fill_t  [   NUM_PC-1:0][  COL_SLOTS-1:0]                  rr_rmw_fill,
     input  logic       [NUM_PORTS-1:0]                                   port_rr_read_valid,
     input  logic       [NUM_PORTS-1:0][       PC_W-1:0]                  port_rr_read_pc,
     input  logic       [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]                  port_rr_read_slot,
@@ -50,6 +51,7 @@ module sbm_read_return
         .rr_fill_data    (fill_data[c]),
         .rr_fill_err     (fill_err[c]),
         .rr_ecc_event    (rr_ecc_event[c]),
+        .rr_rmw_fill     (rr_rmw_fill[c]),
         .ram_wr_en       (ram_wr_en[c]),
         .ram_wr_slot     (ram_wr_slot[c]),
         .ram_wr_data     (ram_wr_data[c])

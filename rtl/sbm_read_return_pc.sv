@@ -17,6 +17,7 @@ module sbm_read_return_pc
     output logic       [ NUM_PORTS-1:0][ AXI_DATA_W-1:0] rr_fill_data,
     output logic       [ NUM_PORTS-1:0]                  rr_fill_err,
     output ecc_event_t [ECC_EVENTS-1:0]                  rr_ecc_event,
+    output rmw_fill_t  [ COL_SLOTS-1:0]                  rr_rmw_fill,
     output logic       [ NUM_PORTS-1:0]                  ram_wr_en,
     output logic       [ NUM_PORTS-1:0][RBUF_SLOT_W-1:0] ram_wr_slot,
     output logic       [ NUM_PORTS-1:0][ AXI_DATA_W-1:0] ram_wr_data
@@ -51,19 +52,22 @@ module sbm_read_return_pc
   // TAG FIFO
   // One entry per issue cycle holds both column slots, so the reads of one issue cycle are
   // written to the return buffer together and always in different port partitions. The DRAM
-  // address of each read, kept only for the error events, is held in an array of its own so that
-  // neither array passes the size at which synthesis expects a RAM.
+  // address of each read, kept only for the error events, and the RMW entry are held in an array
+  // of their own so that neither array passes the size at which synthesis expects a RAM.
   typedef struct packed {
     logic                   valid;
     logic                   fwd;
+    logic                   rmw;    // old data for the RMW buffer, no return slot
     logic [PORT_W-1:0]      port;
     logic [RBUF_SLOT_W-1:0] slot;
   } tag_t;
 
   typedef struct packed {
-    bank_t bank;
-    row_t  row;
-    col_t  col;
+    logic                 scrub;
+    logic [RMW_IDX_W-1:0] rmw_entry;
+    bank_t                bank;
+    row_t                 row;
+    col_t                 col;
   } tag_addr_t;
 
   tag_t [COL_SLOTS-1:0] tag_mem_q[RR_TAG_DEPTH];
@@ -83,10 +87,13 @@ module sbm_read_return_pc
     assign tag_in[l] = '{
             valid: pc_rd_issue[l].valid,
             fwd: pc_rd_issue[l].fwd,
+            rmw: pc_rd_issue[l].rmw,
             port: pc_rd_issue[l].port,
             slot: pc_rd_issue[l].slot
         };
     assign tag_addr_in[l] = '{
+            scrub: pc_rd_issue[l].scrub,
+            rmw_entry: pc_rd_issue[l].rmw_entry,
             bank: pc_rd_issue[l].bank,
             row: pc_rd_issue[l].row,
             col: pc_rd_issue[l].col
@@ -351,6 +358,19 @@ module sbm_read_return_pc
   beat_check_t [COL_SLOTS-1:0] dram_check;
   beat_check_t [COL_SLOTS-1:0] lane_check;
   logic [COL_SLOTS-1:0] lane_err;
+  logic [COL_SLOTS-1:0] lane_port;  // a host read with a return slot
+  logic [COL_SLOTS-1:0] lane_rmw;
+  logic [COL_SLOTS-1:0] head_rmw;
+  logic [COL_SLOTS-1:0] head_scrub;
+  logic [COL_SLOTS-1:0][RMW_IDX_W-1:0] head_rmw_entry;
+
+  for (genvar l = 0; l < COL_SLOTS; l++) begin : g_head_rmw
+    assign head_rmw[l] = tag_mem_q[tag_rd_ptr_q][l].rmw;
+    assign head_scrub[l] = tag_addr_mem_q[tag_rd_ptr_q][l].scrub;
+    assign head_rmw_entry[l] = tag_addr_mem_q[tag_rd_ptr_q][l].rmw_entry;
+    assign lane_port[l] = tag_head[l].valid && !head_rmw[l];
+    assign lane_rmw[l] = tag_head[l].valid && head_rmw[l];
+  end
 
   assign lane_dram[0] = tag_head[0].valid && !tag_head[0].fwd;
   assign lane_dram[1] = tag_head[1].valid && !tag_head[1].fwd;
@@ -417,8 +437,8 @@ module sbm_read_return_pc
         fill_port_q[l]  <= '0;
         fill_slot_q[l]  <= '0;
       end else begin
-        fill_valid_q[l] <= tag_pop && tag_head[l].valid;
-        if (tag_pop && tag_head[l].valid) begin
+        fill_valid_q[l] <= tag_pop && lane_port[l];
+        if (tag_pop && lane_port[l]) begin
           fill_port_q[l] <= tag_head[l].port;
           fill_slot_q[l] <= tag_head[l].slot;
         end
@@ -430,6 +450,48 @@ module sbm_read_return_pc
         fill_data_q[l] <= lane_data[l];
       end
     end
+  end
+
+  // RMW FILLS
+  // Old data leave in the cycle of the return-buffer write, from the same data register. A lane
+  // of forwarded data reports no error.
+  typedef struct packed {
+    logic [RMW_IDX_W-1:0]       entry;
+    logic [ECC_BLOCK_WORDS-1:0] ce;
+    logic [ECC_BLOCK_WORDS-1:0] ue;
+  } rmw_info_t;
+
+  logic      [COL_SLOTS-1:0] rmw_valid_q;
+  rmw_info_t [COL_SLOTS-1:0] rmw_info_q;
+
+  for (genvar l = 0; l < COL_SLOTS; l++) begin : g_rmw_lane
+    logic [ECC_BLOCK_WORDS-1:0] word_ce;
+    logic [ECC_BLOCK_WORDS-1:0] word_ue;
+
+    for (genvar w = 0; w < ECC_BLOCK_WORDS; w++) begin : g_word
+      assign word_ce[w] = lane_check[l][w].correctable;
+      assign word_ue[w] = lane_check[l][w].uncorrectable;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rmw_valid_q[l] <= 1'b0;
+        rmw_info_q[l]  <= '0;
+      end else begin
+        rmw_valid_q[l] <= tag_pop && lane_rmw[l];
+        if (tag_pop && lane_rmw[l]) begin
+          rmw_info_q[l] <= '{entry: head_rmw_entry[l], ce: word_ce, ue: word_ue};
+        end
+      end
+    end
+
+    assign rr_rmw_fill[l] = '{
+            valid: rmw_valid_q[l],
+            entry: rmw_info_q[l].entry,
+            ce: rmw_info_q[l].ce,
+            ue: rmw_info_q[l].ue,
+            data: fill_data_q[l]
+        };
   end
 
   // CREDITS
@@ -468,7 +530,7 @@ module sbm_read_return_pc
             ecc_event_q[l*ECC_BLOCK_WORDS+w] <= '{
                 valid: 1'b1,
                 uncorrectable: word_check.uncorrectable,
-                source: ECC_SRC_HOST,
+                source: head_scrub[l] ? ECC_SRC_SCRUB : (head_rmw[l] ? ECC_SRC_RMW : ECC_SRC_HOST),
                 word: ECC_WORD_W'(w),
                 syndrome: word_check.syndrome,
                 bank: tag_head[l].bank,
@@ -489,15 +551,15 @@ module sbm_read_return_pc
     logic lane0_fill;
     logic lane1_fill;
 
-    assign lane0_fill = tag_pop && tag_head[0].valid && (tag_head[0].port == PORT_W'(p));
-    assign lane1_fill = tag_pop && tag_head[1].valid && (tag_head[1].port == PORT_W'(p));
+    assign lane0_fill = tag_pop && lane_port[0] && (tag_head[0].port == PORT_W'(p));
+    assign lane1_fill = tag_pop && lane_port[1] && (tag_head[1].port == PORT_W'(p));
     assign rr_fill_valid[p] = lane0_fill || lane1_fill;
     assign rr_fill_slot[p] = lane0_fill ? tag_head[0].slot : (lane1_fill ? tag_head[1].slot : '0);
 
     // Cut-through data, selected by the registered tag alone to keep it off the pop logic
-    assign rr_fill_data[p] = (tag_head[0].valid && (tag_head[0].port == PORT_W'(p))) ?
+    assign rr_fill_data[p] = (lane_port[0] && (tag_head[0].port == PORT_W'(p))) ?
         lane_data[0] : lane_data[1];
-    assign rr_fill_err[p] = (tag_head[0].valid && (tag_head[0].port == PORT_W'(p))) ?
+    assign rr_fill_err[p] = (lane_port[0] && (tag_head[0].port == PORT_W'(p))) ?
         lane_err[0] : lane_err[1];
   end
 

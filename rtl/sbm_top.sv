@@ -268,6 +268,7 @@ module sbm_top
   logic          [NUM_PC-1:0]                                pc_refab_ready;
   logic          [NUM_PC-1:0][NUM_PHASES-1:0]                mux_rddata_valid;
   logic          [NUM_PC-1:0][NUM_PHASES-1:0][DFI_DATA_W-1:0] mux_rddata;
+  rmw_fill_t     [NUM_PC-1:0][COL_SLOTS-1:0]                 rr_rmw_fill;
 
   for (genvar c = 0; c < NUM_PC; c++) begin : g_pc
     logic [NUM_PORTS-1:0]                                rd_req_valid;
@@ -420,6 +421,7 @@ module sbm_top
       .rr_fill_data       (rr_fill_data),
       .rr_fill_err        (rr_fill_err),
       .rr_ecc_event       (rr_ecc_events),
+      .rr_rmw_fill        (rr_rmw_fill),
       .port_rr_read_valid (port_rr_read_valid),
       .port_rr_read_pc    (port_rr_read_pc),
       .port_rr_read_slot  (port_rr_read_slot),

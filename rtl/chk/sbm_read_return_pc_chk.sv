@@ -25,7 +25,10 @@ module sbm_read_return_pc_chk
     input logic      [             1:0] fwd_pop_count,
     input logic      [BEAT_COUNT_W-1:0] beat_count,
     input logic      [             1:0] beat_push_count,
-    input logic      [             1:0] beat_pop_count
+    input logic      [             1:0] beat_pop_count,
+    input logic                         cfg_ecc_enable,
+    input rmw_fill_t [   COL_SLOTS-1:0] rr_rmw_fill,
+    input logic      [   COL_SLOTS-1:0] fill_valid_q
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -63,10 +66,11 @@ module sbm_read_return_pc_chk
   end
 
   // ISSUE SIDE
-  // A credit returned in a cycle may be used by a read issued in the same cycle.
+  // A credit returned in a cycle may be used by a read issued in the same cycle. An RMW read takes
+  // no return slot, so its port field is free.
   a_issue_lanes_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pc_rd_issue[0].valid && pc_rd_issue[1].valid
+    pc_rd_issue[0].valid && pc_rd_issue[1].valid && !pc_rd_issue[0].rmw && !pc_rd_issue[1].rmw
     |-> pc_rd_issue[0].port != pc_rd_issue[1].port)
   else $error("%m: reads of one cycle target one port");
 
@@ -118,6 +122,29 @@ module sbm_read_return_pc_chk
     reads_out_q <= COUNT_W'(RR_TAG_DEPTH) && fwd_out_q <= reads_out_q)
   else $error("%m: credits out of range");
 
+  // RMW READS
+  // Old data of a partial or scrub write go to the RMW buffer, never to a port's return slot.
+  for (genvar l = 0; l < COL_SLOTS; l++) begin : g_rmw_lane
+    a_rmw_only_with_ecc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pc_rd_issue[l].valid && pc_rd_issue[l].rmw |-> cfg_ecc_enable)
+    else $error("%m: RMW read issued on lane %0d with ECC off", l);
+
+    a_scrub_is_rmw :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pc_rd_issue[l].valid && pc_rd_issue[l].scrub |-> pc_rd_issue[l].rmw)
+    else $error("%m: scrub read on lane %0d is not an RMW read", l);
+
+    a_rmw_fill_or_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) !(rr_rmw_fill[l].valid && fill_valid_q[l]))
+    else $error("%m: lane %0d fills both the RMW buffer and a return slot", l);
+  end
+
+  a_rmw_fill_entries_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rr_rmw_fill[0].valid && rr_rmw_fill[1].valid |-> rr_rmw_fill[0].entry != rr_rmw_fill[1].entry)
+  else $error("%m: both RMW fills of a cycle name entry %0d", rr_rmw_fill[0].entry);
+
   // DRAM DATA
   a_dram_data_with_tag :
   assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(valid_phases) <= halves_due_q)
@@ -143,5 +170,8 @@ bind sbm_read_return_pc sbm_read_return_pc_chk #(
     .fwd_pop_count   (fwd_pop_count),
     .beat_count      (beat_count_q),
     .beat_push_count (beat_push_count),
-    .beat_pop_count  (beat_pop_count)
+    .beat_pop_count  (beat_pop_count),
+    .cfg_ecc_enable  (cfg_ecc_enable),
+    .rr_rmw_fill     (rr_rmw_fill),
+    .fill_valid_q    (fill_valid_q)
 );

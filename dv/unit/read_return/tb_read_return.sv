@@ -27,6 +27,7 @@ module tb_read_return;
   logic       [NUM_PORTS-1:0][     NUM_PC-1:0][ AXI_DATA_W-1:0] rr_fill_data;
   logic       [NUM_PORTS-1:0][     NUM_PC-1:0]                  rr_fill_err;
   ecc_event_t [   NUM_PC-1:0][ ECC_EVENTS-1:0]                  rr_ecc_event;
+  rmw_fill_t  [   NUM_PC-1:0][  COL_SLOTS-1:0]                  rr_rmw_fill;
   logic       [NUM_PORTS-1:0]                                   port_rr_read_valid;
   logic       [NUM_PORTS-1:0][       PC_W-1:0]                  port_rr_read_pc;
   logic       [NUM_PORTS-1:0][RBUF_SLOT_W-1:0]                  port_rr_read_slot;
@@ -48,19 +49,23 @@ module tb_read_return;
       .rr_fill_data      (rr_fill_data),
       .rr_fill_err       (rr_fill_err),
       .rr_ecc_event      (rr_ecc_event),
+      .rr_rmw_fill       (rr_rmw_fill),
       .port_rr_read_valid(port_rr_read_valid),
       .port_rr_read_pc   (port_rr_read_pc),
       .port_rr_read_slot (port_rr_read_slot),
       .rr_port_read_data (rr_port_read_data)
   );
 
-  // Forward flags of the oldest issue cycle in each pseudo-channel, for a cover count
+  // Forward flags of the oldest issue cycle in each pseudo-channel, for a cover count, and its
+  // write-out, which a cycle of RMW reads alone shows to no port
   logic [NUM_PC-1:0][COL_SLOTS-1:0] head_fwd;
+  logic [NUM_PC-1:0] head_pop;
 
   for (genvar g = 0; g < NUM_PC; g++) begin : g_probe
     for (genvar l = 0; l < COL_SLOTS; l++) begin : g_lane
       assign head_fwd[g][l] = u_dut.g_pc[g].u_pc.tag_head[l].fwd;
     end
+    assign head_pop[g] = u_dut.g_pc[g].u_pc.tag_pop;
   end
 
   initial clk = 1'b0;
@@ -82,6 +87,7 @@ module tb_read_return;
   int unsigned issue_pct;  // a pseudo-channel issues in a cycle
   int unsigned pair_pct;  // an issue cycle has both column slots
   int unsigned fwd_pct;  // a read is forwarded
+  int unsigned rmw_pct;  // with ECC on, a read is the RMW read of a partial or scrub write
   int unsigned read_pct;  // a port reads a filled beat in a cycle
 
   // Fixed DFI read latency of this run, in CK after the column command
@@ -95,6 +101,8 @@ module tb_read_return;
     logic [COL_SLOTS-1:0][AXI_DATA_W-1:0] data;  // as the port must see it
     logic [COL_SLOTS-1:0] err;  // uncorrectable, returned with SLVERR
     ecc_event_t [COL_SLOTS-1:0][ECC_BLOCK_WORDS-1:0] events;
+    logic [COL_SLOTS-1:0] rmw;  // data go to the RMW buffer, decoded, with per-word flags
+    logic [COL_SLOTS-1:0][RMW_IDX_W-1:0] entry;
   } group_t;
 
   typedef struct packed {
@@ -121,6 +129,8 @@ module tb_read_return;
   logic [DFI_DATA_W-1:0] ring_data[NUM_PC][RING];
   logic [DFI_ECC_W-1:0] ring_ecc[NUM_PC][RING];
   ecc_event_t [COL_SLOTS-1:0][ECC_BLOCK_WORDS-1:0] events_due[NUM_PC];
+  rmw_fill_t [COL_SLOTS-1:0] rmw_due[NUM_PC];
+  int unsigned rmw_free[NUM_PC][$];  // RMW buffer entries with no read in flight
   int unsigned cycle;
 
   // Scenario counters, required to be nonzero at the end
@@ -135,6 +145,12 @@ module tb_read_return;
   int unsigned fwd_double_reads;  // both lanes of a write-out forwarded
   int unsigned uncorrectable_words;
   int unsigned raw_error_words;  // injected with ECC off
+  int unsigned rmw_fills;
+  int unsigned rmw_forwarded;
+  int unsigned scrub_reads;
+  int unsigned rmw_error_words;
+  int unsigned rmw_alone_cycles;  // write-outs of RMW reads only
+  int unsigned rmw_beside_host;  // an RMW read beside a host read of the same port
 
   function automatic logic [AXI_DATA_W-1:0] random_block();
     logic [AXI_DATA_W-1:0] block;
@@ -207,7 +223,7 @@ module tb_read_return;
         events[w] = '{
             valid: 1'b1,
             uncorrectable: flips == 2,
-            source: ECC_SRC_HOST,
+            source: issue.scrub ? ECC_SRC_SCRUB : (issue.rmw ? ECC_SRC_RMW : ECC_SRC_HOST),
             word: ECC_WORD_W'(w),
             syndrome: syndrome,
             bank: issue.bank,
@@ -235,12 +251,46 @@ module tb_read_return;
     end
   endfunction
 
+  // RMW fills leave with the return-buffer write, one cycle after the write-out
+  function automatic void check_rmw_fills();
+    for (int c = 0; c < NUM_PC; c++) begin
+      for (int l = 0; l < COL_SLOTS; l++) begin
+        rmw_fill_t seen;
+        rmw_fill_t due;
+        seen = rr_rmw_fill[c][l];
+        due  = rmw_due[c][l];
+        check(seen.valid == due.valid && (!due.valid || seen == due), $sformatf(
+              "PC%0d lane %0d RMW fill valid %0d entry %0d ce %b ue %b, expected %0d %0d %b %b%s",
+              c,
+              l,
+              seen.valid,
+              seen.entry,
+              seen.ce,
+              seen.ue,
+              due.valid,
+              due.entry,
+              due.ce,
+              due.ue,
+              (seen.data == due.data) ? "" : ", data mismatch"
+              ));
+        if (due.valid) begin
+          rmw_fills++;
+          rmw_free[c].push_back(int'(due.entry));
+        end
+      end
+      rmw_due[c] = '0;
+    end
+  endfunction
+
   function automatic void model_reset();
     for (int c = 0; c < NUM_PC; c++) begin
       tag_credits[c] = RR_TAG_DEPTH;
       fwd_credits[c] = RR_FWD_DEPTH;
       expected_groups[c].delete();
       events_due[c] = '0;
+      rmw_due[c] = '0;
+      rmw_free[c].delete();
+      for (int e = 0; e < RMW_ENTRIES; e++) rmw_free[c].push_back(e);
       for (int k = 0; k < RING; k++) ring_valid[c][k] = 1'b0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -272,24 +322,28 @@ module tb_read_return;
         issue_pct = 60;
         pair_pct  = 40;
         fwd_pct   = 25;
+        rmw_pct   = 20;
         read_pct  = 70;
       end
       1: begin  // slow ports: partitions fill and issue stalls on slots
         issue_pct = 90;
         pair_pct  = 50;
         fwd_pct   = 20;
+        rmw_pct   = 10;
         read_pct  = 8;
       end
       2: begin  // full rate: two reads per cycle on both pseudo-channels
         issue_pct = 100;
         pair_pct  = 100;
         fwd_pct   = 10;
+        rmw_pct   = 15;
         read_pct  = 100;
       end
       default: begin  // forward heavy
         issue_pct = 80;
         pair_pct  = 60;
         fwd_pct   = 80;
+        rmw_pct   = 30;
         read_pct  = 90;
       end
     endcase
@@ -339,7 +393,10 @@ module tb_read_return;
       logic [NUM_PORTS-1:0] seen;
       group_t head;
       for (int p = 0; p < NUM_PORTS; p++) seen[p] = rr_fill_valid[p][c];
-      if (seen == '0) continue;
+      if (!head_pop[c]) begin
+        check(seen == '0, $sformatf("PC%0d fill notice without a write-out", c));
+        continue;
+      end
       if (expected_groups[c].size() == 0) begin
         check(1'b0, $sformatf("PC%0d fill with no read outstanding", c));
         continue;
@@ -348,8 +405,24 @@ module tb_read_return;
       if (head.valid == 2'b11 && head_fwd[c] == 2'b11) begin
         fwd_double_reads++;
       end
+      if (head.rmw == head.valid) rmw_alone_cycles++;
       for (int l = 0; l < COL_SLOTS; l++) begin
-        if (head.valid[l]) begin
+        if (head.valid[l] && head.rmw[l]) begin
+          logic [ECC_BLOCK_WORDS-1:0] ce;
+          logic [ECC_BLOCK_WORDS-1:0] ue;
+          for (int w = 0; w < ECC_BLOCK_WORDS; w++) begin
+            ce[w] = head.events[l][w].valid && !head.events[l][w].uncorrectable;
+            ue[w] = head.events[l][w].valid && head.events[l][w].uncorrectable;
+          end
+          rmw_due[c][l] = '{
+              valid: 1'b1,
+              entry: head.entry[l],
+              ce: ce,
+              ue: ue,
+              data: head.data[l]
+          };
+          events_due[c][l] = head.events[l];
+        end else if (head.valid[l]) begin
           check(seen[head.port[l]] && rr_fill_slot[head.port[l]][c] == head.slot[l], $sformatf(
                 "PC%0d lane %0d fill of port %0d slot %0d missing or out of order",
                 c,
@@ -428,6 +501,53 @@ module tb_read_return;
         int unsigned tries;
         bit found;
         if (!lanes_wanted[l] || tag_credits[c] == 0) continue;
+        if (cfg_ecc_enable && rmw_free[c].size() != 0 && chance(rmw_pct)) begin
+          // RMW read: no return slot, and its port field may match the other lane's
+          tag_credits[c]--;
+          group.valid[l] = 1'b1;
+          group.rmw[l] = 1'b1;
+          group.entry[l] = RMW_IDX_W'(rmw_free[c].pop_front());
+          group.port[l] = PORT_W'($urandom_range(0, NUM_PORTS - 1));
+          group.slot[l] = RBUF_SLOT_W'($urandom);
+          group.data[l] = random_block();
+          pc_rd_issue[c][l].valid = 1'b1;
+          pc_rd_issue[c][l].rmw = 1'b1;
+          pc_rd_issue[c][l].scrub = chance(30);
+          pc_rd_issue[c][l].rmw_entry = group.entry[l];
+          pc_rd_issue[c][l].port = group.port[l];
+          pc_rd_issue[c][l].slot = group.slot[l];
+          pc_rd_issue[c][l].bank = bank_t'($urandom);
+          pc_rd_issue[c][l].row = row_t'($urandom);
+          pc_rd_issue[c][l].col = col_t'($urandom);
+          if (pc_rd_issue[c][l].scrub) scrub_reads++;
+          if (fwd_credits[c] != 0 && chance(fwd_pct)) begin
+            fwd_credits[c]--;
+            forwarded_reads++;
+            rmw_forwarded++;
+            pc_rd_issue[c][l].fwd = 1'b1;
+            pc_fwd_data[c][l] = group.data[l];
+          end else begin
+            int unsigned ck;
+            logic [AXI_DATA_W-1:0] read_data;
+            logic [ECC_BLOCK_WORDS*ECC_CHECK_W-1:0] read_check;
+            pc_rd_issue[c][l].fwd = 1'b0;
+            pc_fwd_data[c][l] = random_block();
+            dram_block(group.data[l], pc_rd_issue[c][l], read_data, read_check, group.data[l],
+                       group.err[l], group.events[l]);
+            group.err[l] = 1'b0;
+            for (int w = 0; w < ECC_BLOCK_WORDS; w++) begin
+              if (group.events[l][w].valid) rmw_error_words++;
+            end
+            ck = 4 * (cycle + 1) + 2 * l + c + dfi_latency;
+            ring_valid[c][RING_W'(ck)] = 1'b1;
+            ring_data[c][RING_W'(ck)] = read_data[DFI_DATA_W-1:0];
+            ring_ecc[c][RING_W'(ck)] = read_check[DFI_ECC_W-1:0];
+            ring_valid[c][RING_W'(ck+1)] = 1'b1;
+            ring_data[c][RING_W'(ck+1)] = read_data[AXI_DATA_W-1:DFI_DATA_W];
+            ring_ecc[c][RING_W'(ck+1)] = read_check[2*DFI_ECC_W-1:DFI_ECC_W];
+          end
+          continue;
+        end
         found = 1'b0;
         port  = $urandom_range(0, NUM_PORTS - 1);
         for (tries = 0; tries < NUM_PORTS && !found; tries++) begin
@@ -473,6 +593,10 @@ module tb_read_return;
       end
       if (group.valid != '0) expected_groups[c].push_back(group);
       if (group.valid == 2'b11) paired_issues++;
+      if (group.valid == 2'b11 && group.rmw != '0 && group.rmw != 2'b11
+          && group.port[0] == group.port[1]) begin
+        rmw_beside_host++;
+      end
       if (pc_rd_issue[c][0].valid && pc_rd_issue[c][0].fwd && pc_rd_issue[c][1].valid &&
           pc_rd_issue[c][1].fwd) begin
         fwd_double_writes++;
@@ -501,6 +625,7 @@ module tb_read_return;
     for (int c = 0; c < NUM_PC; c++) begin
       if (expected_groups[c].size() != 0) empty = 1'b0;
       if (tag_credits[c] != RR_TAG_DEPTH || fwd_credits[c] != RR_FWD_DEPTH) empty = 1'b0;
+      if (rmw_free[c].size() != RMW_ENTRIES) empty = 1'b0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (readable[p].size() != 0 || notified[p].size() != 0 || pending_read[p].valid) begin
@@ -518,6 +643,7 @@ module tb_read_return;
     drive_idle();
     take_credits();
     check_events();
+    check_rmw_fills();
     check_read_data();
     check_fills(filled);
     drive_port_reads();
@@ -547,6 +673,12 @@ module tb_read_return;
     fwd_double_reads = 0;
     uncorrectable_words = 0;
     raw_error_words = 0;
+    rmw_fills = 0;
+    rmw_forwarded = 0;
+    scrub_reads = 0;
+    rmw_error_words = 0;
+    rmw_alone_cycles = 0;
+    rmw_beside_host = 0;
     // ECC is static while out of reset, so it changes only at the reset in mid-traffic
     cfg_ecc_enable = seed[0];
     // read latency of the default timing set plus a PHY delay of 0 to 19 CK
@@ -601,6 +733,12 @@ module tb_read_return;
           "the forward buffer never took two writes or gave two reads in one cycle");
     check(corrected_words != 0 && uncorrectable_words != 0 && raw_error_words != 0,
           "bit errors not seen with ECC on and off");
+    check(rmw_fills > 1000 && rmw_forwarded != 0 && scrub_reads != 0 && rmw_error_words != 0,
+          "RMW reads, forwarded RMW reads, scrub reads or their bit errors missing");
+    check(rmw_alone_cycles != 0 && rmw_beside_host != 0,
+          "no write-out of RMW reads alone, or none beside a host read of the same port");
+    $display("read_return: %0d RMW fills, %0d forwarded, %0d scrub reads, %0d words with errors",
+             rmw_fills, rmw_forwarded, scrub_reads, rmw_error_words);
     $display("read_return: %0d words corrected, %0d uncorrectable, %0d errors passed with ECC off",
              corrected_words, uncorrectable_words, raw_error_words);
     $display("read_return: %0d beats read, %0d forwarded, %0d straddled", beats_read,
