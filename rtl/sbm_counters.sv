@@ -44,6 +44,8 @@ module sbm_counters
   count_t [   NUM_PC-1:0]                busy_q;
   count_t [   NUM_PC-1:0]                ecc_ce_total_q;
   count_t [   NUM_PC-1:0]                ecc_ue_total_q;
+  count_t [   NUM_PC-1:0]                scrub_q;
+  count_t [   NUM_PC-1:0]                scrub_wb_q;
   count_t [   NUM_PC-1:0]                hold_pre_q;
   count_t [   NUM_PC-1:0][NUM_BANKS-1:0] act_q;
   count_t [   NUM_PC-1:0][NUM_BANKS-1:0] hit_q;
@@ -86,13 +88,19 @@ module sbm_counters
       if (!rst_n) begin
         ecc_ce_total_q[c] <= '0;
         ecc_ue_total_q[c] <= '0;
+        scrub_q[c]        <= '0;
+        scrub_wb_q[c]     <= '0;
       end else if (count_en) begin
         if (cnt_clear) begin
           ecc_ce_total_q[c] <= '0;
           ecc_ue_total_q[c] <= '0;
+          scrub_q[c]        <= '0;
+          scrub_wb_q[c]     <= '0;
         end else begin
           ecc_ce_total_q[c] <= ecc_ce_total_q[c] + COUNTER_W'(ecc_ce_q[c]);
           ecc_ue_total_q[c] <= ecc_ue_total_q[c] + COUNTER_W'(ecc_ue_q[c]);
+          scrub_q[c]        <= scrub_q[c] + COUNTER_W'(events_q[c].scrub_read);
+          scrub_wb_q[c]     <= scrub_wb_q[c] + COUNTER_W'(events_q[c].scrub_wb);
         end
       end
     end
@@ -166,6 +174,14 @@ module sbm_counters
         if (read_addr == REG_CNT_ECC_BASE + APB_ADDR_W'(c * PC_STRIDE + 4)) begin
           read_hit  = 1'b1;
           read_data = ecc_ue_total_q[c];
+        end
+        if (read_addr == REG_CNT_ECC_BASE + APB_ADDR_W'(c * PC_STRIDE + 8)) begin
+          read_hit  = 1'b1;
+          read_data = scrub_q[c];
+        end
+        if (read_addr == REG_CNT_ECC_BASE + APB_ADDR_W'(c * PC_STRIDE + 12)) begin
+          read_hit  = 1'b1;
+          read_data = scrub_wb_q[c];
         end
         if (read_addr == REG_CNT_PC_BASE + APB_ADDR_W'(c * PC_STRIDE + 12)) begin
           read_hit  = 1'b1;

@@ -18,6 +18,7 @@ module sbm_ecc_regs
     output logic ecc_ctrl_write,  // pulse
     output logic ecc_en,
     output ecc_inject_t [NUM_PC-1:0] regs_ecc_inject,
+    output logic [SCRUB_INTERVAL_W-1:0] scrub_interval,
     output logic [NUM_PC-1:0][3:0] ecc_ce_count,
     output logic [NUM_PC-1:0][3:0] ecc_ue_count,
     output logic irq
@@ -30,6 +31,7 @@ module sbm_ecc_regs
   localparam word_addr_t W_ECC_LOG_ADDR = word_addr_t'(REG_ECC_LOG_ADDR >> 2);
   localparam word_addr_t W_ECC_LOG_INFO = word_addr_t'(REG_ECC_LOG_INFO >> 2);
   localparam word_addr_t W_ECC_INJECT = word_addr_t'(REG_ECC_INJECT >> 2);
+  localparam word_addr_t W_SCRUB_INTERVAL = word_addr_t'(REG_SCRUB_INTERVAL >> 2);
 
   localparam int unsigned INJECT_ARM_BIT = 16;
 
@@ -197,6 +199,19 @@ module sbm_ecc_regs
         };
   end
 
+  // PATROL SCRUB
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_interval_q <= '0;
+    end else if (write && (word == W_SCRUB_INTERVAL)) begin
+      scrub_interval_q <= wdata[SCRUB_INTERVAL_W-1:0];
+    end
+  end
+
+  assign scrub_interval = scrub_interval_q;
+
   // READ DECODE
   always_comb begin
     read_hit  = 1'b1;
@@ -233,6 +248,9 @@ module sbm_ecc_regs
         read_data[12+:PC_W]        = inject_pc_q;
         read_data[INJECT_ARM_BIT]  = inject_armed_q;
         write_bad                  = wdata[INJECT_ARM_BIT] && !en_q;
+      end
+      W_SCRUB_INTERVAL: begin
+        read_data[SCRUB_INTERVAL_W-1:0] = scrub_interval_q;
       end
       default: read_hit = 1'b0;
     endcase

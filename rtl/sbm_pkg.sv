@@ -424,7 +424,8 @@ package sbm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_LOG_ADDR = 12'h248;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_LOG_INFO = 12'h24C;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_INJECT = 12'h250;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_ECC_BASE = 12'h260;  // per PC: CE, UE; stride 16
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h254;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ECC_BASE = 12'h260;  // per PC: CE, UE, scrub, write-back; stride 16
 
   localparam logic [31:0] SBM_ID_VALUE = 32'h5342_0100;
 

@@ -233,6 +233,7 @@ module sbm_regs
   logic ecc_en;
   logic [NUM_PC-1:0][3:0] ecc_ce_count;
   logic [NUM_PC-1:0][3:0] ecc_ue_count;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
   logic write;
 
   sbm_ecc_regs u_ecc_regs (
@@ -252,6 +253,7 @@ module sbm_regs
       .ecc_ctrl_write  (ecc_ctrl_write),
       .ecc_en          (ecc_en),
       .regs_ecc_inject (regs_ecc_inject),
+      .scrub_interval  (scrub_interval),
       .ecc_ce_count    (ecc_ce_count),
       .ecc_ue_count    (ecc_ue_count),
       .irq             (irq)
@@ -546,6 +548,7 @@ module sbm_regs
     regs_cfg.pd_idle_cycles = pd_idle_q;
     regs_cfg.sr_request = sr_request_q;
     regs_cfg.ecc_enable = ecc_en;
+    regs_cfg.scrub_interval = scrub_interval;
   end
 
   // ECC MODE BIT OF THE INIT TABLE

@@ -158,12 +158,16 @@ module tb_regs;
   longint unsigned ref_bypass[2];
   longint unsigned ref_disable[2];
   longint unsigned ref_busy[2];
+  longint unsigned ref_scrub[2];
+  longint unsigned ref_scrub_wb[2];
 
   task automatic ref_clear();
     for (int c = 0; c < 2; c++) begin
       ref_bypass[c] = 0;
       ref_disable[c] = 0;
       ref_busy[c] = 0;
+      ref_scrub[c] = 0;
+      ref_scrub_wb[c] = 0;
       for (int b = 0; b < 16; b++) begin
         ref_act[c][b] = 0;
         ref_hit[c][b] = 0;
@@ -180,6 +184,8 @@ module tb_regs;
         events[c].bypass <= 1'($urandom());
         events[c].policy_disable <= ($urandom_range(0, 7) == 0);
         events[c].busy_phases <= 3'($urandom_range(0, 4));
+        events[c].scrub_read <= 2'($urandom_range(0, 2));
+        events[c].scrub_wb <= 2'($urandom_range(0, 2));
       end
     end else begin
       events <= '0;
@@ -194,6 +200,8 @@ module tb_regs;
         ref_bypass[c] += 64'(events[c].bypass);
         ref_disable[c] += 64'(events[c].policy_disable);
         ref_busy[c] += 64'(events[c].busy_phases);
+        ref_scrub[c] += 64'(events[c].scrub_read);
+        ref_scrub_wb[c] += 64'(events[c].scrub_wb);
         for (int b = 0; b < 16; b++) begin
           ref_act[c][b] += 64'(events[c].act[b]);
           ref_hit[c][b] += 64'(events[c].hit[b]);
@@ -207,6 +215,8 @@ module tb_regs;
       rd_check(12'h210 + 12'(16 * c), 32'(ref_bypass[c]));
       rd_check(12'h214 + 12'(16 * c), 32'(ref_disable[c]));
       rd_check(12'h218 + 12'(16 * c), 32'(ref_busy[c]));
+      rd_check(12'h268 + 12'(16 * c), 32'(ref_scrub[c]));
+      rd_check(12'h26C + 12'(16 * c), 32'(ref_scrub_wb[c]));
       for (int b = 0; b < 16; b++) begin
         rd_check(12'h400 + 12'(64 * c + 4 * b), 32'(ref_act[c][b]));
         rd_check(12'h500 + 12'(64 * c + 4 * b), 32'(ref_hit[c][b]));
@@ -566,6 +576,8 @@ module tb_regs;
     idle(3);
   endtask
 
+  logic [11:0] scrub_unmapped[2] = '{12'h258, 12'h25C};
+
   task automatic test_ecc();
     ecc_event_t [1:0][ECC_EVENTS-1:0] pulse;
 
@@ -578,7 +590,32 @@ module tb_regs;
     rd_check(12'h128, 32'h336);
     rd_check(12'h260, 32'h0);
     rd_check(12'h274, 32'h0);
+    rd_check(12'h254, 32'h0);
     check(!cfg.ecc_enable && !irq, "ECC on or irq high after reset");
+    check(cfg.scrub_interval == '0, "scrub on after reset");
+
+    // SCRUB_INTERVAL holds 24 bits, the scrub counters are read-only, and the two words above
+    // SCRUB_INTERVAL are unmapped
+    wr(12'h254, 32'hFFFF_FFFF, 1'b0);
+    rd_check(12'h254, 32'h00FF_FFFF);
+    check(cfg.scrub_interval == 24'hFF_FFFF, "SCRUB_INTERVAL not in cfg");
+    wr(12'h254, 32'h1234_5678, 1'b0);
+    rd_check(12'h254, 32'h0034_5678);
+    wr(12'h254, 32'h0, 1'b0);
+    rd_check(12'h254, 32'h0);
+    check(cfg.scrub_interval == '0, "SCRUB_INTERVAL 0 not in cfg");
+    for (int c = 0; c < 2; c++) begin
+      wr(12'h268 + 12'(16 * c), 32'h1, 1'b1);
+      wr(12'h26C + 12'(16 * c), 32'h1, 1'b1);
+    end
+    foreach (scrub_unmapped[i]) begin
+      logic [31:0] data;
+      logic err;
+      rd(scrub_unmapped[i], data, err);
+      check(err === 1'b1 && data === 32'h0, $sformatf(
+            "read of unmapped 0x%03h: PSLVERR %0b data 0x%08h", scrub_unmapped[i], err, data));
+      wr(scrub_unmapped[i], 32'h1, 1'b1);
+    end
 
     // arming needs EN, and the log is read-only
     wr(12'h250, 32'h0001_0003, 1'b1);
@@ -711,6 +748,10 @@ module tb_regs;
     rd_check(12'h240, 32'h1);
     wr(12'h250, 32'h0001_0001, 1'b0);
     rd_check(12'h250, 32'h0001_0001);
+
+    // SCRUB_INTERVAL is never locked
+    wr(12'h254, 32'h40, 1'b0);
+    rd_check(12'h254, 32'h40);
   endtask
 
   // RESET BEHAVIOUR
