@@ -17,6 +17,8 @@ module sbm_init_power
     output pwr_pc_ctrl_t                      pwr_pc_ctrl,
     input  pc_pwr_status_t [      NUM_PC-1:0] pc_pwr_status,
     input  logic           [   NUM_PORTS-1:0] port_active,
+    input  logic           [      NUM_PC-1:0] scrub_due,
+    output logic                              pwr_scrub_pause,
     output logic                              pwr_arb_hold,
     output logic                              pwr_init_started,
     output logic                              pwr_init_done,
@@ -84,6 +86,7 @@ module sbm_init_power
   logic all_closed;
   logic any_refresh_due;
   logic any_port_active;
+  logic any_scrub_due;
 
   always_comb begin
     all_empty = 1'b1;
@@ -97,6 +100,7 @@ module sbm_init_power
   end
 
   assign any_port_active = |port_active;
+  assign any_scrub_due   = |scrub_due;
 
   // STATE
   state_e state_q;
@@ -157,8 +161,8 @@ module sbm_init_power
   assign close_wait = SETTLE_CYCLES + ck_cycles(ck_t'(cfg.timing.rl) + ck_t'(2));
 
   // Power-down entry is abandoned, or power-down left, for any of these
-  assign wake = any_port_active || !all_empty || any_refresh_due || cfg.sr_request ||
-      !cfg.pd_enable;
+  assign wake = any_port_active || !all_empty || any_refresh_due || any_scrub_due ||
+      cfg.sr_request || !cfg.pd_enable;
 
   // Sets the pseudo-channel controls for the power states
   function automatic pwr_pc_ctrl_t pc_ctrl(logic hold, logic close_all, logic refresh_stop);
@@ -260,7 +264,7 @@ module sbm_init_power
           state_d = ST_SR_DRAIN;
           arb_hold_d = 1'b1;
           wait_d = DRAIN_SKIP_CYCLES;
-        end else if (!any_port_active && all_empty && !any_refresh_due) begin
+        end else if (!any_port_active && all_empty && !any_refresh_due && !any_scrub_due) begin
           idle_d = idle_next[INIT_WAIT_W] ? idle_q : idle_next[INIT_WAIT_W-1:0];
           if (cfg.pd_enable && (idle_next >= {1'b0, cfg.pd_idle_cycles})) begin
             state_d = ST_PD_CLOSE;
@@ -424,5 +428,10 @@ module sbm_init_power
   assign pwr_init_done = done_q;
   assign pwr_pd_active = pd_active_q;
   assign pwr_sr_active = sr_active_q;
+
+  // Scrub runs only while the DRAM is initialized and out of self-refresh. It stops as soon as
+  // self-refresh is requested, so that the drain ends.
+  assign pwr_scrub_pause = cfg.sr_request ||
+      !(state_q inside {ST_RUN, ST_PD_CLOSE, ST_PD, ST_PD_EXIT});
 
 endmodule

@@ -147,6 +147,8 @@ module sbm_top
   logic                                        pwr_bus_own;
   logic                                        pwr_arb_hold;
   logic           [NUM_PORTS-1:0]              port_active;
+  logic           [NUM_PC-1:0]                 scrub_due;
+  logic                                        pwr_scrub_pause;
 
   sbm_init_power u_init_power (
       .clk                  (clk),
@@ -164,6 +166,8 @@ module sbm_top
       .pwr_pc_ctrl          (pwr_pc_ctrl),
       .pc_pwr_status        (pc_pwr_status),
       .port_active          (port_active),
+      .scrub_due            (scrub_due),
+      .pwr_scrub_pause      (pwr_scrub_pause),
       .pwr_arb_hold         (pwr_arb_hold),
       .pwr_init_started     (init_started),
       .pwr_init_done        (init_done),
@@ -249,6 +253,22 @@ module sbm_top
     );
   end
 
+  // PATROL SCRUB
+  scrub_req_t [NUM_PC-1:0] scrub_req;
+  logic       [NUM_PC-1:0] arb_scrub_grant;
+
+  for (genvar c = 0; c < NUM_PC; c++) begin : g_scrub
+    sbm_scrub u_scrub (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .cfg             (cfg),
+        .pwr_scrub_pause (pwr_scrub_pause),
+        .scrub_req       (scrub_req[c]),
+        .arb_scrub_grant (arb_scrub_grant[c]),
+        .scrub_due       (scrub_due[c])
+    );
+  end
+
   // PORT ARBITERS AND PSEUDO-CHANNELS
   localparam int unsigned RD_PAYLOAD_W = $bits(rd_access_t);
   localparam int unsigned WR_PAYLOAD_W = $bits(wr_access_t);
@@ -285,6 +305,7 @@ module sbm_top
     logic [INSERT_LANES-1:0]                             wr_lane_valid;
     logic [INSERT_LANES-1:0][PORT_W-1:0]                 wr_lane_port;
     logic [INSERT_LANES-1:0][WR_PAYLOAD_W-1:0]           wr_lane_payload;
+    logic [INSERT_LANES-1:0]                             wr_lane_scrub;
     pend_tag_t [PEND_TAGS-1:0]                           rd_pend_tag;
     pend_tag_t [PEND_TAGS-1:0]                           wr_pend_tag;
 
@@ -345,6 +366,10 @@ module sbm_top
         .arb_lane_payload (wr_lane_payload)
     );
 
+    // The write arbiter does not take the scrub requester yet, so no scrub is granted
+    assign arb_scrub_grant[c] = 1'b0;
+    assign wr_lane_scrub      = '0;
+
     // Lane payloads to queue inserts
     for (genvar l = 0; l < INSERT_LANES; l++) begin : g_lane
       rd_access_t rd_lane_access;
@@ -365,7 +390,7 @@ module sbm_top
       assign wr_insert[c][l].bank  = wr_lane_access.addr.bank;
       assign wr_insert[c][l].row   = wr_lane_access.addr.row;
       assign wr_insert[c][l].col   = wr_lane_access.addr.col;
-      assign wr_insert[c][l].scrub = 1'b0;
+      assign wr_insert[c][l].scrub = wr_lane_scrub[l];
       assign wr_insert[c][l].strb  = wr_lane_access.strb;
       assign wr_insert[c][l].data  = wr_lane_access.data;
     end

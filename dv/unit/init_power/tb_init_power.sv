@@ -21,6 +21,8 @@ module tb_init_power;
   pwr_pc_ctrl_t pwr_pc_ctrl;
   pc_pwr_status_t [NUM_PC-1:0] pc_pwr_status;
   logic [NUM_PORTS-1:0] port_active = '0;
+  logic [NUM_PC-1:0] scrub_due = '0;
+  logic pwr_scrub_pause;
   logic pwr_arb_hold;
   logic init_started;
   logic init_done;
@@ -43,6 +45,8 @@ module tb_init_power;
       .pwr_pc_ctrl       (pwr_pc_ctrl),
       .pc_pwr_status     (pc_pwr_status),
       .port_active       (port_active),
+      .scrub_due         (scrub_due),
+      .pwr_scrub_pause   (pwr_scrub_pause),
       .pwr_arb_hold      (pwr_arb_hold),
       .pwr_init_started  (init_started),
       .pwr_init_done     (init_done),
@@ -519,7 +523,8 @@ module tb_init_power;
     unique case (wake_kind)
       0: port_active[$urandom_range(0, 3)] = 1'b1;
       1: queued[$urandom_range(0, 1)] = 1;
-      default: refresh_due[$urandom_range(0, 1)] = 1'b1;
+      2: refresh_due[$urandom_range(0, 1)] = 1'b1;
+      default: scrub_due[$urandom_range(0, 1)] = 1'b1;
     endcase
     waited = 0;
     while (pdx_count == 0 && waited < 40) begin
@@ -528,6 +533,7 @@ module tb_init_power;
     end
     check(pdx_count == 1, $sformatf("no PDX after wake-up %0d", wake_kind));
     port_active = '0;
+    scrub_due = '0;
     refresh_due[0] = 1'b0;
     refresh_due[1] = 1'b0;
     wait_for("release after PDX", 40, WATCH_RELEASE);
@@ -672,6 +678,32 @@ module tb_init_power;
     cfg.pd_enable = 1'b0;
     idle(4);
   endtask
+
+  // A waiting scrub is activity: power-down is not entered while one waits.
+  task automatic test_pd_blocked_by_scrub();
+    cfg.pd_enable = 1'b1;
+    cfg.pd_idle_cycles = 16'd4;
+    pde_count = 0;
+    pdx_count = 0;
+    scrub_due[1] = 1'b1;
+    idle(100);
+    check(pde_count == 0 && !pwr_pc_ctrl.hold, "power-down entry while a scrub waits");
+    scrub_due = '0;
+    wait_pd_entry(100);
+    leave_power_down();
+  endtask
+
+  // SCRUB PAUSE
+  // Scrub runs only once initialization is done and stops for self-refresh from the request on.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (!init_done || cfg.sr_request || sr_active) begin
+        check(pwr_scrub_pause, $sformatf("scrub not paused (INIT_DONE %0b, SR_REQ %0b, SR_ACTIVE %0b)",
+                                         init_done, cfg.sr_request, sr_active));
+      end
+      if (pd_active && !cfg.sr_request) check(!pwr_scrub_pause, "scrub paused in power-down");
+    end
+  end
 
   // SR_REQ wins over power-down, and power-down is not entered while it is set.
   task automatic test_pd_blocked_by_sr();
@@ -882,7 +914,9 @@ module tb_init_power;
                                        seen.size()));
 
     // power-down, woken by each cause, and with a long tCKE
-    for (int kind = 0; kind < 3; kind++) test_power_down(kind);
+    check(!pwr_scrub_pause, "scrub paused after initialization");
+    for (int kind = 0; kind < 4; kind++) test_power_down(kind);
+    test_pd_blocked_by_scrub();
     cfg.timing.cke = 8'd60;
     test_power_down(0);
     cfg.timing.cke = TIMING_DEFAULT.cke;
