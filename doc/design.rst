@@ -32,16 +32,18 @@ Unit                      Instances  Owns
 ``sbm_refresh``           2          Per-bank and all-bank refresh, debt, pull-in
 ``sbm_read_return``       1          Read data assembly and the return buffers
 ``sbm_read_return_pc``    2          Tag, forward and beat FIFOs of one pseudo-channel
+``sbm_rmw_buffer``        2          Old data of RMW writes, byte merge and poison
+``sbm_scrub``             2          Patrol scrub pacing and address walk
 ``sbm_init_power``        1          Init table, power-down, self-refresh
 ``sbm_regs``              1          APB4 registers
 ``sbm_counters``          1          Event and cycle counters behind the registers
 ``sbm_ecc_regs``          1          ECC control, status, log, injection and interrupt
 ``sbm_ecc_wrdata``        2          Check bits on the mask lanes of a pseudo-channel's write data
-``sbm_ecc_encode``        16         Check bits of one 64-bit word
-``sbm_ecc_decode``        0          Syndrome, correction and detection of one word
+``sbm_ecc_encode``        32         Check bits of one 64-bit word (16 inside the decoders)
+``sbm_ecc_decode``        16         Syndrome, correction and detection of one word
 ``sbm_dfi_mux``           1          Places both pseudo-channels on the four DFI phases
 ``sbm_ram_1r1w``          many       RAM wrapper, flops or register-file macros
-``sbm_regfile_2w2r``      2          Register-file wrapper of flops, two write and two read ports
+``sbm_regfile_2w2r``      4          Register-file wrapper of flops, two write and two read ports
 ========================  =========  ==============================================================
 
 Data flow
@@ -370,6 +372,18 @@ pseudo-channel), registered once and carrying the bank, row and column that the 
 the read. Forwarded blocks take no part in decoding. With ECC off the decoders are bypassed and
 every flag is zero.
 
+The RMW read of a partial or scrub write (``rmw`` set in its read issue) goes through the tag FIFO,
+the decoders and the forward buffer like any read, in issue order, but it has no return slot. At
+write-out it raises no fill notice and takes no cut-through, and its lane is masked out of the port
+selects, because its port field means nothing and may equal that of the other lane. Its data,
+corrected where a word had a CE and as read where it had a UE, leave on ``rr_rmw_fill`` one cycle
+later, from the register that would have written the return buffer, with a CE and a UE flag per
+word and the RMW buffer entry. Forwarded old data leave the same way with no flags. The ECC events
+of such a read carry source RMW, or SCRUB when ``scrub`` is also set. The RMW flag sits in the tag
+entry beside the valid bit, and the scrub flag and the entry beside the DRAM address, so the tag
+entry itself grows by one bit. Nothing here adds a cycle to a host read, and with ECC off no read
+has ``rmw`` set (the checker asserts it).
+
 Forwarded blocks wait in a 16-entry buffer behind ``sbm_regfile_2w2r``, a flop register file with
 two write and two read ports. The first forwarded read of an issue cycle is written through port 0
 and the second through port 1, at consecutive entries, and the two lanes of the oldest issue cycle
@@ -418,8 +432,9 @@ We use them in three places:
 - ``sbm_ecc_wrdata``, one per pseudo-channel, between the scheduler's write-data output and the
   DFI register (below).
 - The read return, after its DFI capture register, where the decoder corrects the data and reports
-  each error as an ``ecc_event_t`` (not yet connected, so ``sbm_top`` ties the events to zero).
-- The merge stage of read-modify-write (not yet built).
+  each error as an ``ecc_event_t``.
+- Again ``sbm_ecc_wrdata``, for the merged block of a read-modify-write, which reaches it through
+  the same write-data path with a poison flag per word.
 
 Write side
 ~~~~~~~~~~
@@ -432,6 +447,10 @@ register ends on a mask lane and meets the 2,778 ps clock with 636 ps to spare. 
 worst slack in that run was -157.76 ps, on a path from the POLICY register into the scheduler's
 picks, which SEC-DED does not touch.
 
+A phase's ``poison`` bit of a word XORs ``ECC_POISON`` (0x03) into that word's check bits, after
+the encoder and before the injection flip. The flag comes from the RMW buffer. With ECC off it is
+ignored like the rest of the encoding.
+
 ECC_INJECT needs the burst boundaries, which the phase stream does not carry. Every burst fills two
 adjacent phases, the second possibly in phase 0 of the next cycle, so the module counts enabled
 phases modulo two, from reset, and the first enabled phase with an even count starts a burst. The
@@ -439,6 +458,50 @@ checker ``sbm_ecc_wrdata_chk`` asserts the pairing. An armed injection goes to t
 starts while it is armed. A word of the second half of a burst that starts in phase 3 is flipped in
 the next cycle from a small carry register. The module pulses ``wr_inject_taken`` when it takes the
 injection, and the register clears ARM in the same edge, so no second burst takes it.
+
+Read-modify-write buffer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sbm_rmw_buffer`` holds the old data of the pseudo-channel's RMW writes, 8 entries of 256 data
+bits and 4 UE flags, behind ``sbm_regfile_2w2r``. The two lanes of ``rr_rmw_fill`` write through the
+two write ports. The pseudo-channel instantiates it between the write buffer and the write-data
+pipeline, and names the entry with ``sched_rmw_read`` in the cycle of the write-buffer read of the
+WR. The write buffer returns its data one cycle after that read (a RAM read and the bank select),
+so the buffer registers the entry and reads the register file in that next cycle, and its outputs
+are aligned with ``wq_wbuf_data``.
+
+Per byte the host byte wins where its strobe is set. A scrub write-back has no host bytes and
+reads no write-buffer slot, so its strobes count as zero and the old (corrected) data go out
+alone. After a merge every strobe is set. A word is poisoned when its old word was UE and the host
+strobes do not cover all eight of its bytes. Without an RMW read the host data and strobes pass
+unchanged and nothing is poisoned, which is every write with ECC off. The merge is one 2:1 mux per
+byte and the entry select an 8:1 mux from a flop, both beside the RAM read of the write buffer, so
+the path into the DFI register gains two mux levels ahead of the encoder.
+
+The checker asserts that no fill writes an entry in the cycle the merge reads it, that every read
+finds its entry filled since its previous read, that the two fills and the two reads of a cycle
+name different entries, and that a merge writes every byte. The pseudo-channel never lets a write
+issue before its old data are in, so the first rule holds by construction and the buffer needs no
+bypass from fill to read.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+``sbm_scrub`` runs per pseudo-channel at the top level. A 24-bit count of running cycles (ECC on,
+SCRUB_INTERVAL nonzero, no pause) is compared with SCRUB_INTERVAL - 1. When it is reached and no
+request waits, or the waiting one is granted in this cycle, a request is raised and the count
+restarts. The count otherwise goes on, saturating, so a change of SCRUB_INTERVAL applies at once
+to the scrub being counted. The request is a register. It holds its block until the write
+arbiter grants it, and only a pause or turning the scrub off withdraws it, at the next edge. The
+block address is a single 24-bit counter laid out as {row, bank, column}, so one increment at each
+grant walks column first, then bank, then row, and wraps.
+
+``sbm_init_power`` drives ``pwr_scrub_pause`` while initialization is not done, while SR_REQ is
+set and from self-refresh entry to the release after SRX, so the self-refresh drain can end. A
+waiting request (``scrub_due``) counts as activity: it keeps the idle count from reaching
+power-down entry and wakes the channel from power-down, where the arbiters are not held and the
+grant then puts the scrub into its queue. The checker asserts the hold until grant, that no
+request is raised while off or paused, and that ``scrub_due`` is the waiting request.
 
 Registers
 ~~~~~~~~~
@@ -451,6 +514,11 @@ registers them once more like its other events. An event presented in cycle t th
 ECC_STATUS and the log from t+2 and in the counters and ``irq`` from t+3. The specification allows 6
 cycles from the last data phase of the block, which leaves the read return 3 cycles to present the
 event.
+
+SCRUB_INTERVAL is a plain 24-bit register in ``sbm_ecc_regs`` that goes to ``cfg.scrub_interval``.
+CNT_SCRUB and CNT_SCRUB_WB count ``pc_events.scrub_read`` and ``pc_events.scrub_wb`` (up to two per
+cycle each) in ``sbm_counters``, registered once like the other events. The log's SOURCE field is
+the source of the event that was logged, as the read return sets it.
 
 ECC_CTRL.EN and the init table's ECC mode bit take their reset value from ``ecc_enable``. They are
 loaded at every clock edge while the synchronized reset is low instead of by an asynchronous reset,
@@ -471,7 +539,20 @@ Tests
   reset in mid-stream, and checks every mask lane against its own encoder and its own record of
   which burst took each injection.
 - ``dv/unit/regs`` checks the ECC registers, the log, the counters, ``irq`` and the EN lock, with
-  ``ecc_enable`` low and high.
+  ``ecc_enable`` low and high, and SCRUB_INTERVAL, CNT_SCRUB and CNT_SCRUB_WB against its own
+  count of random scrub events.
+- ``dv/unit/read_return`` mixes RMW reads (with and without scrub, forwarded or from the DRAM, with
+  bit errors) into its traffic with ECC on and checks every ``rr_rmw_fill`` against its own
+  decoding, that no RMW read reaches a port, and the source of every event.
+- ``dv/unit/rmw_buffer`` fills and reads random entries on both lanes, with random strobes and UE
+  flags, scrub write-backs and a reset in mid-run, and checks data, strobes and poison against its
+  own byte merge.
+- ``dv/unit/scrub`` checks every cycle of the request, its block and ``scrub_due`` against a model
+  of the pace and the walk (column, bank and row from the grant count), under random intervals,
+  grant delays, pauses, ECC off, interval 0 and a reset.
+- ``dv/unit/ecc_wrdata`` also poisons random words and expects the encoding XOR 0x03.
+- ``dv/unit/init_power`` wakes power-down with a waiting scrub, checks that a waiting scrub keeps
+  power-down from being entered, and checks the pause in every cycle.
 
 Every top-level test runs with ``ecc_enable`` low. No top-level test runs with ECC on yet, because
 the DRAM model does not store check bits yet.
@@ -479,13 +560,13 @@ the DRAM model does not store check bits yet.
 Not yet built
 ~~~~~~~~~~~~~
 
-- the decoder in the read return, with the SLVERR response and the event lanes
-- read-modify-write of partial writes, the RMW buffer and the poison pattern
-- the patrol scrub engine, SCRUB_INTERVAL and the scrub counters (CNT_SCRUB, CNT_SCRUB_WB), whose
-  addresses answer PSLVERR until then
-
-With ECC on, a partial write therefore still writes all 32 bytes with check bits of whatever the
-write buffer holds in the bytes whose strobes are clear.
+The pseudo-channel side of read-modify-write is not in this tree: the RMW admission, the RMW read
+and its lookups, the WAW wait, completions without a DRAM access, the RMW batch trigger, the scrub
+requester of the write arbiter and the instance of ``sbm_rmw_buffer`` in ``sbm_pc``. Until then
+``sbm_top`` ties the scrub grants and the scrub flags of the write insert lanes low and leaves
+``rr_rmw_fill`` and the scrub requests unconnected, with lint waivers that say so. With ECC on, a
+partial write therefore still writes all 32 bytes with check bits of whatever the write buffer
+holds in the bytes whose strobes are clear, and no scrub is ever granted.
 
 RAMs
 ----
@@ -496,6 +577,7 @@ Array                     Per PC         Implementation
 Write data buffer         128 x 288      2 copies x 2 banks of 64 x 288, 1R1W macros
 Read return buffer        256 x 256      4 port banks of 64 x 256, 1R1W macros
 Forward data buffer       16 x 256       Flops, 2W2R register-file wrapper
+RMW buffer                8 x 260        Flops, 2W2R register-file wrapper
 Read queue payload        64 x 13        4 copies (2 lanes x 2 issue slots), RAM wrapper
 Write queue payload       64 x 6         8 copies (2 lanes x 4 read ports), RAM wrapper
 Masks, lists              under 4 Kbit   Flops

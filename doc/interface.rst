@@ -1281,12 +1281,31 @@ with ARM clear disarms a pending injection. ARM can be set only while EN is set.
 Patrol scrub
 ~~~~~~~~~~~~
 
-With SCRUB_INTERVAL nonzero, each pseudo-channel reads every block of its DRAM in turn, one block
-every SCRUB_INTERVAL cycles, with the column counting fastest, then the bank, then the row. A
-scrub read that finds a CE writes the corrected block back. A clean scrub read and one that finds a
-UE write nothing. Every scrub read is counted in CNT_SCRUB and every write-back in CNT_SCRUB_WB.
-Scrub pauses while self-refresh is requested or active, and a scrub that falls due in power-down
-wakes the channel. SCRUB_INTERVAL is 0 (off) after reset.
+With SCRUB_INTERVAL nonzero and ECC_CTRL.EN set, each pseudo-channel reads every block of its DRAM
+in turn, one block every SCRUB_INTERVAL cycles, with the column counting fastest, then the bank,
+then the row. A scrub read that finds a CE writes the corrected block back. A clean scrub read and
+one that finds a UE write nothing. Every scrub read is counted in CNT_SCRUB and every write-back in
+CNT_SCRUB_WB. SCRUB_INTERVAL is 0 (off) after reset.
+
+Scrub writes are read-modify-writes, which exist only with ECC on, so with EN clear the scrub is off
+whatever SCRUB_INTERVAL holds. The register can still be written and read.
+
+The pace is set per pseudo-channel. A scrub falls due SCRUB_INTERVAL cycles after the previous one
+fell due, or after the scrub was turned on. A due scrub waits, below the ports, until its write
+arbiter takes it, which needs a free RMW buffer entry. If it is still waiting when the next one
+falls due, the next falls due in the cycle after it is taken, so at most one scrub is owed at a
+time and the long-run rate is never above one per SCRUB_INTERVAL cycles. A change of
+SCRUB_INTERVAL applies to the scrub that is being counted.
+
+The walk starts at block 0 (row 0, bank 0, column 0) after reset and moves on only when a scrub is
+taken, wrapping from the last block to block 0. Turning the scrub off (SCRUB_INTERVAL written with
+0) withdraws a scrub that is due but not yet taken and restarts the count, and the walk resumes at
+that block when the scrub is turned on again.
+
+Scrub does not run before INIT_DONE, and it pauses once SR_REQ is set until the channel is
+released after self-refresh exit. A pause withdraws a due scrub and holds the count. A
+scrub that falls due in power-down wakes the channel, and power-down is not entered while one
+waits.
 
 Registers
 ---------
@@ -1560,7 +1579,8 @@ SCRUB_INTERVAL (0x254)
 ========  ======  =====  ======  ===============================================================
 Field     Bits    Reset  Access  Meaning
 ========  ======  =====  ======  ===============================================================
-INTERVAL  [23:0]  0      RW      Cycles between scrub reads of a pseudo-channel, 0 = scrub off
+INTERVAL  [23:0]  0      RW      Cycles between scrub reads of a pseudo-channel, 0 = scrub off.
+                                 No effect while ECC_CTRL.EN is clear
 ========  ======  =====  ======  ===============================================================
 
 No value gives PSLVERR. Addresses 0x258 and 0x25C are unmapped.
