@@ -248,13 +248,15 @@ module tb_rmw_buffer;
         read_pct = $urandom_range(0, 100);
       end
 
-      // reset in mid-traffic: reads named before it are lost, the old data stay
+      // reset in mid-traffic: reads named before it are lost, and like the pseudo-channel the
+      // testbench reads no entry again before it is filled anew
       if (cycle == RESET_CYCLE) begin
         rr_rmw_fill = '0;
         sched_rmw_read = '0;
         rst_n = 1'b0;
         repeat (2) @(negedge clk);
         due_read = '0;
+        for (int e = 0; e < RMW_ENTRIES; e++) model_filled[e] = 1'b0;
         rst_n = 1'b1;
       end
 
