@@ -116,7 +116,7 @@ std::string block_text(const Block& block) {
 void RefModel::clear() {
   map_ = AddressMap::defaults();
   flips_.clear();
-  for (int pc = 0; pc < kNumPc; pc++) corrected_[pc] = uncorrectable_[pc] = 0;
+  for (int pc = 0; pc < kNumPc; pc++) corrected_[pc] = uncorrectable_[pc] = scrubs_[pc] = scrub_write_backs_[pc] = 0;
   ecc_events_.clear();
   for (auto& port : ports_) port = Port();
   blocks_.clear();
@@ -196,7 +196,7 @@ void RefModel::on_w(uint64_t cycle, int port, const AxiWriteBurst& burst, int be
   }
 
   uint32_t target = map_.location(beat_address(burst.address, unsigned(beat)));
-  if (ecc_ && flips_.count(target)) merge_flips(target, burst.strobe[beat], cycle);
+  if (ecc_ && flips_.count(target)) merge_flips(target, burst.strobe[beat], cycle, kSourceRmw);
 
   uint64_t id = next_write_++;
   WriteBeat write;
@@ -764,8 +764,33 @@ unsigned RefModel::poison_words(uint32_t location, uint32_t strobe) const {
   return words;
 }
 
-// Write to a block with flips. The read of a partial write finds the errors first and is counted.
-void RefModel::merge_flips(uint32_t location, uint32_t strobe, uint64_t cycle) {
+unsigned RefModel::poisoned(uint32_t location) const {
+  auto found = flips_.find(location);
+  return found == flips_.end() ? 0 : found->second.poisoned;
+}
+
+void RefModel::set_flips(uint32_t location, const Flips* flips) {
+  unsigned before = poisoned(location);
+  if (flips && (flips->poisoned || flips->check || flips->data != Block{})) {
+    flips_[location] = *flips;
+  } else {
+    flips_.erase(location);
+  }
+  unsigned after = poisoned(location);
+  if (after != before && poison_hook_) poison_hook_(location, after);
+}
+
+void RefModel::count_event(EccEvent event, uint64_t cycle, int source) {
+  event.cycle = cycle;
+  event.source = source;
+  int pc = location_pc(event.location);
+  (event.uncorrectable ? uncorrectable_[pc] : corrected_[pc])++;
+  ecc_events_.push_back(event);
+}
+
+// Write to a block with flips, by a partial write or a scrub write-back. Its read finds the errors
+// first and is counted.
+void RefModel::merge_flips(uint32_t location, uint32_t strobe, uint64_t cycle, int source) {
   const BlockState& state = blocks_[location];
   if (!state.reads.empty() || !state.seen.empty()) {
     fail(format("write to pc %d bank %d row %d col %d, which holds bit flips, while reads of it are in flight "
@@ -773,28 +798,64 @@ void RefModel::merge_flips(uint32_t location, uint32_t strobe, uint64_t cycle) {
                 location_pc(location), location_bank(location), location_row(location), location_col(location)));
   }
   if (strobe == 0xffffffffu) {
-    flips_.erase(location);
+    set_flips(location, nullptr);
     return;
   }
-  Flips& flips = flips_.at(location);
+  Flips flips = flips_.at(location);
   unsigned poisoned = poison_words(location, strobe);
-  for (EccEvent event : word_errors(location)) {
-    event.cycle = cycle;
-    event.rmw = true;
-    (event.uncorrectable ? uncorrectable_ : corrected_)[location_pc(location)]++;
-    ecc_events_.push_back(event);
-  }
+  for (const EccEvent& event : word_errors(location)) count_event(event, cycle, source);
   for (int byte = 0; byte < kBlockBytes; byte++) {
     if ((strobe >> byte & 1) || !(poisoned >> (byte / 8) & 1)) flips.data[size_t(byte)] = 0;
   }
   flips.check = 0;
   flips.poisoned = poisoned;
-  if (!poisoned) flips_.erase(location);
+  set_flips(location, &flips);
+}
+
+// The scrub sees the block as stored. With flips, no write to the block may be in flight, so the
+// block has one settled value. Without flips the block reads clean whatever is in flight.
+RefModel::ScrubOutcome RefModel::scrub(uint32_t location, uint64_t cycle) {
+  ScrubOutcome outcome;
+  int pc = location_pc(location);
+  scrubs_[pc]++;
+  auto found = flips_.find(location);
+  if (found == flips_.end()) return outcome;
+
+  compact(location, cycle);
+  BlockState& state = blocks_[location];
+  if (state.frontiers.empty()) state.frontiers.emplace_back();
+  if (!state.writes.empty() || state.frontiers.size() != 1) {
+    fail(format("scrub of pc %d bank %d row %d col %d with injected flips and writes in flight (test fault)", pc,
+                location_bank(location), location_row(location), location_col(location)));
+    return outcome;
+  }
+  outcome.events = word_errors(location);
+  outcome.image = state.frontiers.front().value;
+  for (EccEvent& event : outcome.events) {
+    event.cycle = cycle;
+    event.source = kSourceScrub;
+    if (event.uncorrectable) {
+      outcome.poisoned |= 1u << event.word;
+      uint64_t raw = block_word(outcome.image, event.word) ^ block_word(found->second.data, event.word);
+      set_block_word(outcome.image, event.word, raw);
+    } else {
+      outcome.write_back = true;
+    }
+  }
+  if (!outcome.write_back) {
+    outcome.poisoned = 0;
+    outcome.image = Block{};
+    for (const EccEvent& event : outcome.events) count_event(event, cycle, kSourceScrub);
+    return outcome;
+  }
+  scrub_write_backs_[pc]++;
+  merge_flips(location, 0, cycle, kSourceScrub);
+  return outcome;
 }
 
 // A beat of a block with flips is read from the DRAM, because no write to it is queued to forward
-// from. Corrected words return the stored value, and a beat with an uncorrectable word returns
-// SLVERR with the data as stored, flips included.
+// from. A beat with an uncorrectable word returns SLVERR, and each word carries what the decoder
+// gives it: a UE word as stored with its flips, a CE word corrected, a clean word as stored.
 bool RefModel::check_ecc_beat(int port, uint8_t id, unsigned beat, uint32_t location, const Block& data, uint8_t resp,
                               uint64_t cycle) {
   compact(location, cycle);
@@ -811,39 +872,17 @@ bool RefModel::check_ecc_beat(int port, uint8_t id, unsigned beat, uint32_t loca
   const Flips& flips = flips_.at(location);
 
   std::vector<EccEvent> events = word_errors(location);
-  bool uncorrectable = false;
-  for (EccEvent& event : events) {
-    event.cycle = cycle;
-    uncorrectable |= event.uncorrectable;
-    int pc = location_pc(location);
-    (event.uncorrectable ? uncorrectable_[pc] : corrected_[pc])++;
-    ecc_events_.push_back(event);
-  }
-
-  // A beat with a UE returns its data as read. The word with the UE is then as stored, flips
-  // included, and a word with a CE in the same beat may come corrected or as stored.
   Block expected = stored;
-  Block raw = stored;
-  for (int byte = 0; byte < kBlockBytes; byte++) raw[size_t(byte)] ^= flips.data[size_t(byte)];
-  bool data_ok = data == expected;
-  if (uncorrectable) {
-    data_ok = true;
-    for (int word = 0; word < kBlockWords; word++) {
-      auto event = std::find_if(events.begin(), events.end(), [word](const EccEvent& e) { return e.word == word; });
-      uint64_t seen = block_word(data, word);
-      if (event != events.end() && event->uncorrectable) {
-        set_block_word(expected, word, block_word(raw, word));
-        data_ok &= seen == block_word(raw, word);
-      } else if (event != events.end()) {
-        data_ok &= seen == block_word(raw, word) || seen == block_word(stored, word);
-      } else {
-        data_ok &= seen == block_word(stored, word);
-      }
-    }
+  bool uncorrectable = false;
+  for (const EccEvent& event : events) {
+    count_event(event, cycle, kSourceHost);
+    if (!event.uncorrectable) continue;
+    uncorrectable = true;
+    set_block_word(expected, event.word, block_word(stored, event.word) ^ block_word(flips.data, event.word));
   }
   uint8_t expected_resp = uncorrectable ? kRespSlvErr : kRespOkay;
   stats_.reads++;
-  bool ok = resp == expected_resp && data_ok;
+  bool ok = resp == expected_resp && data == expected;
   if (!ok) {
     std::string words;
     for (const EccEvent& event : events) {

@@ -31,6 +31,17 @@ inline int location_bank(uint32_t location) { return int(location >> 20) & 15; }
 inline int location_row(uint32_t location) { return int(location >> 5) & 0x7fff; }
 inline int location_col(uint32_t location) { return int(location) & 31; }
 
+// PATROL SCRUB WALK
+// Step s of a pseudo-channel's walk: the column counts fastest, then the bank, then the row
+constexpr uint32_t kScrubSteps = 32u * 16u * 32768u;
+inline uint32_t scrub_location(int pc, uint32_t step) {
+  step %= kScrubSteps;
+  return uint32_t(pc) << 24 | (step >> 5 & 15) << 20 | (step >> 9) << 5 | (step & 31);
+}
+inline uint32_t scrub_step(uint32_t location) {
+  return uint32_t(location_row(location)) << 9 | uint32_t(location_bank(location)) << 5 | uint32_t(location_col(location));
+}
+
 // AXI RULES
 uint8_t expected_response(const AxiAddress& address);
 uint32_t beat_address(const AxiAddress& address, unsigned beat);
@@ -70,28 +81,49 @@ class RefModel : public Listener {
   // ECC
   // With ECC on, bits flipped in the DRAM copy of a block decide each read beat of it: a word with
   // one flipped bit reads corrected (CE), a word with two reads as an uncorrectable error (UE) and
-  // makes the beat SLVERR with the data as stored. Flips are injected only into a block with no
-  // write in flight. A full write clears them. A partial write merges over the old data as its
-  // read-modify-write read finds it: corrected words and words it covers become clean, and a word
-  // with a UE that it does not cover is written poisoned, reading as a UE from then on. A write or
-  // an injection while reads of the block are in flight is a fault of the test.
+  // makes the beat SLVERR. Each word of a SLVERR beat is what the decoder gives it: a UE word as
+  // stored, flips included, a CE word corrected and a clean word as stored. Flips are injected only
+  // into a block with no write in flight. A full write clears them. A partial write merges over the
+  // old data as its read-modify-write read finds it: corrected words and words it covers become
+  // clean, and a word with a UE that it does not cover is written poisoned, reading as a UE from
+  // then on. A scrub read finds the errors of a block the same way, and writes the block back
+  // corrected, poisoning its UE words, when a word has a CE. A write or an injection while reads of
+  // the block are in flight is a fault of the test.
+  enum EccSource : int { kSourceHost = 0, kSourceRmw = 1, kSourceScrub = 2 };
   struct EccEvent {
-    uint64_t cycle = 0;   // R handshake of the beat that found it
+    uint64_t cycle = 0;   // R handshake of the beat, or the DRAM data of the scrub, that found it
     uint32_t location = 0;
     int word = 0;
     uint8_t syndrome = 0;
     bool uncorrectable = false;
-    bool rmw = false;     // found by the read of a read-modify-write
+    int source = kSourceHost;
   };
+  struct ScrubOutcome {
+    std::vector<EccEvent> events;
+    bool write_back = false;
+    unsigned poisoned = 0;   // words written back with the poison pattern
+    Block image{};           // data of the write-back
+  };
+  using PoisonHook = std::function<void(uint32_t location, unsigned words)>;
+
   void set_ecc(bool enabled) { ecc_ = enabled; }
   bool ecc() const { return ecc_; }
   void inject(uint32_t location, const Block& data_xor, uint32_t check_xor, uint64_t cycle);
-  void clear_injection(uint32_t location) { flips_.erase(location); }
+  void clear_injection(uint32_t location) { set_flips(location, nullptr); }
   bool injected(uint32_t location) const { return flips_.count(location) > 0; }
   // Outcome of each word of a block read from the DRAM, from its flips alone
   std::vector<EccEvent> word_errors(uint32_t location) const;
   // Words that a write with this strobe will write poisoned
   unsigned poison_words(uint32_t location, uint32_t strobe) const;
+  unsigned poisoned(uint32_t location) const;
+  // Called whenever the words that the DRAM must hold poisoned change for a block
+  void set_poison_hook(PoisonHook hook) { poison_hook_ = std::move(hook); }
+
+  // A scrub read of the block whose data came from the DRAM in this cycle
+  ScrubOutcome scrub(uint32_t location, uint64_t cycle);
+  uint64_t scrubs(int pc) const { return scrubs_[pc]; }
+  uint64_t scrub_write_backs(int pc) const { return scrub_write_backs_[pc]; }
+
   uint64_t corrected(int pc) const { return corrected_[pc]; }
   uint64_t uncorrectable(int pc) const { return uncorrectable_[pc]; }
   const std::vector<EccEvent>& ecc_events() const { return ecc_events_; }
@@ -190,7 +222,9 @@ class RefModel : public Listener {
     uint32_t check = 0;  // stored check bits XOR the encoding of the stored data
     unsigned poisoned = 0;
   };
-  void merge_flips(uint32_t location, uint32_t strobe, uint64_t cycle);
+  void merge_flips(uint32_t location, uint32_t strobe, uint64_t cycle, int source);
+  void set_flips(uint32_t location, const Flips* flips);
+  void count_event(EccEvent event, uint64_t cycle, int source);
   bool check_ecc_beat(int port, uint8_t id, unsigned beat, uint32_t location, const Block& data, uint8_t resp,
                       uint64_t cycle);
 
@@ -199,6 +233,9 @@ class RefModel : public Listener {
   uint64_t corrected_[kNumPc] = {};
   uint64_t uncorrectable_[kNumPc] = {};
   std::vector<EccEvent> ecc_events_;
+  uint64_t scrubs_[kNumPc] = {};
+  uint64_t scrub_write_backs_[kNumPc] = {};
+  PoisonHook poison_hook_;
 
   Reporter reporter_;
   AddressMap map_;

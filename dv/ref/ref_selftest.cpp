@@ -100,6 +100,14 @@ Block with_bits(Block block, std::initializer_list<int> block_bits) {
   return block;
 }
 
+void expect_scrub(Bench& t, const RefModel::ScrubOutcome& outcome, bool write_back, unsigned poisoned,
+                  const Block& image) {
+  if (outcome.write_back != write_back || outcome.poisoned != poisoned || outcome.image != image) {
+    t.messages.push_back("scrub: write-back " + std::to_string(outcome.write_back) + " poisoned " +
+                         std::to_string(outcome.poisoned) + " image " + block_text(outcome.image));
+  }
+}
+
 const Case kCases[] = {
     {"read after B sees the write", false,
      [](Bench& t) {
@@ -245,6 +253,73 @@ const Case kCases[] = {
        t.b(2, f);
        t.ar(1, 2, kX);
        t.r(1, 2, pattern(2));
+     }},
+    {"ECC: SLVERR beat with its CE word corrected and its UE word as stored", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {3, 60, 200});
+       t.ar(1, 2, kX);
+       t.r(1, 2, with_bits(pattern(1), {3, 60}), true, kRespSlvErr);
+     }},
+    {"ECC: SLVERR beat with its CE word as stored", true,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {3, 60, 200});
+       t.ar(1, 2, kX);
+       t.r(1, 2, with_bits(pattern(1), {3, 60, 200}), true, kRespSlvErr);
+     }},
+    {"ECC: a scrub writes a corrected block back and later reads are clean", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {200});
+       uint32_t where = t.model().map().location(kX);
+       RefModel::ScrubOutcome outcome = t.model().scrub(where, t.cycle++);
+       expect_scrub(t, outcome, true, 0, pattern(1));
+       t.ar(1, 2, kX);
+       t.r(1, 2, pattern(1));
+       if (t.model().injected(where)) t.messages.push_back("flips left after the write-back");
+       outcome = t.model().scrub(where, t.cycle++);
+       expect_scrub(t, outcome, false, 0, Block{});
+     }},
+    {"ECC: a scrub leaves an uncorrectable block in place", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {130, 131});
+       uint32_t where = t.model().map().location(kX);
+       expect_scrub(t, t.model().scrub(where, t.cycle++), false, 0, Block{});
+       t.ar(1, 2, kX);
+       t.r(1, 2, with_bits(pattern(1), {130, 131}), true, kRespSlvErr);
+     }},
+    {"ECC: a scrub poisons the UE word of a block it writes back", false,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {130, 131, 5});
+       uint32_t where = t.model().map().location(kX);
+       expect_scrub(t, t.model().scrub(where, t.cycle++), true, 1u << 2, with_bits(pattern(1), {130, 131}));
+       if (t.model().poisoned(where) != 1u << 2) t.messages.push_back("word 2 not poisoned after the write-back");
+       t.ar(1, 2, kX);
+       t.r(1, 2, with_bits(pattern(1), {130, 131}), true, kRespSlvErr);
+       expect_scrub(t, t.model().scrub(where, t.cycle++), false, 0, Block{});
+     }},
+    {"ECC: a poisoned word read OKAY after a scrub", true,
+     [](Bench& t) {
+       t.model().set_ecc(true);
+       auto w = t.write(0, 1, kX, {pattern(1)});
+       t.b(0, w);
+       flip_bits(t, {130, 131, 5});
+       t.model().scrub(t.model().map().location(kX), t.cycle++);
+       t.ar(1, 2, kX);
+       t.r(1, 2, with_bits(pattern(1), {130, 131}));
      }},
     {"read before B may miss the write", false,
      [](Bench& t) {

@@ -2,8 +2,7 @@
 #include <set>
 #include <vector>
 
-#include "secded.h"
-#include "traffic.h"
+#include "ecc_test.h"
 
 #include "../../sw/sbm_regs.h"
 
@@ -20,190 +19,6 @@ class EccCodeSelftest : public Test {
   bool done(Harness&) override { return true; }
 };
 SBM_REGISTER_TEST("ecc_code_selftest", EccCodeSelftest);
-
-constexpr uint64_t kEccLatencyBound = 22400;
-
-// ECC TEST BASE
-// Runs from a reset with ecc_enable high. Blocks are written in full and the test waits until
-// their data is in the DRAM before it flips stored bits, so that every later read of them comes
-// from the DRAM and meets the flips.
-class EccTest : public CheckedTest {
- public:
-  void start(Harness& h) override {
-    h.set_ecc_enable(ecc_input_);
-    h.reset();
-    ref_.set_ecc(ecc_input_);
-    CheckedTest::start(h);
-  }
-
-  // The bound with ECC on counts RMW reads and scrub writes, and is checked where its assumptions hold
-  void init_ecc(Harness& h) {
-    init(h);
-    latency_.set_bound(kEccLatencyBound + uint64_t(h.dram().read_delay() + 3) / 4);
-  }
-
-  void on_dram_data(uint64_t, int pc, int bank, int row, int col, bool write, const Block&, uint32_t) override {
-    if (write) written_.insert(uint32_t(pc) << 24 | uint32_t(bank) << 20 | uint32_t(row) << 5 | uint32_t(col));
-  }
-
-  void on_reset(uint64_t cycle) override {
-    CheckedTest::on_reset(cycle);
-    written_.clear();
-  }
-
- protected:
-  uint32_t location(uint32_t addr) const { return ref_.map().location(addr); }
-
-  void flip(Harness& h, uint32_t addr, const Block& data_xor, uint32_t check_xor) {
-    uint32_t where = location(addr);
-    h.dram().flip(location_pc(where), location_bank(where), location_row(where), location_col(where), data_xor,
-                  check_xor);
-    ref_.inject(where, data_xor, check_xor, h.cycle());
-  }
-
-  void unflip(Harness& h, uint32_t addr, const Block& data_xor, uint32_t check_xor) {
-    uint32_t where = location(addr);
-    h.dram().flip(location_pc(where), location_bank(where), location_row(where), location_col(where), data_xor,
-                  check_xor);
-    ref_.clear_injection(where);
-  }
-
-  // One full beat per block, the ports taking the blocks in turn, then until every block is in
-  // the DRAM
-  void write_blocks(Harness& h, const std::vector<uint32_t>& addresses, Draw& draw) {
-    std::set<uint32_t> wanted;
-    for (size_t index = 0; index < addresses.size(); index++) {
-      h.axi(int(index % kNumPorts)).write_block(uint8_t(index % kIdCount), addresses[index], draw.block());
-      uint32_t where = location(addresses[index]);
-      written_.erase(where);
-      wanted.insert(where);
-    }
-    settle(h, 100000, "writes of the blocks");
-    uint64_t end = h.cycle() + 20000;
-    auto all_in = [&] {
-      return std::all_of(wanted.begin(), wanted.end(), [&](uint32_t where) { return written_.count(where) > 0; });
-    };
-    while (!all_in() && h.cycle() < end) cycles(h, 1);
-    expect(h, all_in(), "written blocks did not reach the DRAM within 20,000 cycles");
-    while (h.dram().data_in_flight()) cycles(h, 1);
-  }
-
-  void read_blocks(Harness& h, const std::vector<uint32_t>& addresses, int first_port = 0) {
-    for (size_t index = 0; index < addresses.size(); index++) {
-      h.axi(int((index + size_t(first_port)) % kNumPorts)).read_incr(uint8_t(index % kIdCount), addresses[index], 1);
-    }
-    settle(h, 100000, "reads of the blocks");
-  }
-
-  // Blocks at distinct DRAM locations on both pseudo-channels
-  std::vector<uint32_t> distinct_blocks(Draw& draw, size_t count) {
-    std::vector<uint32_t> addresses;
-    std::set<uint32_t> seen;
-    while (addresses.size() < count) {
-      uint32_t addr = block_address(draw.below(uint64_t(1) << 25));
-      if (seen.insert(location(addr)).second) addresses.push_back(addr);
-    }
-    return addresses;
-  }
-
-  // ERROR REPORTING
-  // Counters, sticky bits, log and irq against the errors the reference model found since the
-  // last mark. With `exact` set, the errors were found one read at a time, so the log must hold
-  // the first of them.
-  struct Mark {
-    uint32_t ce[kNumPc];
-    uint32_t ue[kNumPc];
-    uint64_t ref_ce[kNumPc];
-    uint64_t ref_ue[kNumPc];
-    size_t events;
-  };
-
-  Mark mark(Harness& h) {
-    Mark m;
-    for (int pc = 0; pc < kNumPc; pc++) {
-      m.ce[pc] = h.apb_read(reg::kCntEccCe + 16 * uint32_t(pc));
-      m.ue[pc] = h.apb_read(reg::kCntEccUe + 16 * uint32_t(pc));
-      m.ref_ce[pc] = ref_.corrected(pc);
-      m.ref_ue[pc] = ref_.uncorrectable(pc);
-    }
-    m.events = ref_.ecc_events().size();
-    return m;
-  }
-
-  void check_counters(Harness& h, const Mark& from, const char* what) {
-    cycles(h, kReportDelay);
-    for (int pc = 0; pc < kNumPc; pc++) {
-      uint32_t ce = h.apb_read(reg::kCntEccCe + 16 * uint32_t(pc)) - from.ce[pc];
-      uint32_t ue = h.apb_read(reg::kCntEccUe + 16 * uint32_t(pc)) - from.ue[pc];
-      uint64_t want_ce = ref_.corrected(pc) - from.ref_ce[pc];
-      uint64_t want_ue = ref_.uncorrectable(pc) - from.ref_ue[pc];
-      expect(h, ce == want_ce && ue == want_ue, "%s: CNT_ECC_CE[%d] rose by %u and CNT_ECC_UE[%d] by %u, expected %llu and %llu",
-             what, pc, ce, pc, ue, (unsigned long long)want_ce, (unsigned long long)want_ue);
-    }
-  }
-
-  // ECC_STATUS and the log after the errors since `from`, when STATUS and the log were clear there
-  void check_status(Harness& h, const Mark& from, bool exact, const char* what) {
-    cycles(h, kReportDelay);
-    std::vector<RefModel::EccEvent> events(ref_.ecc_events().begin() + long(from.events), ref_.ecc_events().end());
-    bool any_ce = false, any_ue = false;
-    for (const auto& event : events) (event.uncorrectable ? any_ue : any_ce) = true;
-    uint32_t status = h.apb_read(reg::kEccStatus);
-    uint32_t want = (any_ce ? reg::kEccStatusCe : 0) | (any_ue ? reg::kEccStatusUe : 0) |
-                    (events.empty() ? 0 : reg::kEccStatusLogValid);
-    expect(h, status == want, "%s: ECC_STATUS 0x%x, expected 0x%x after %zu errors", what, status, want, events.size());
-    if (events.empty() || !(status & reg::kEccStatusLogValid)) return;
-    uint32_t addr = h.apb_read(reg::kEccLogAddr);
-    uint32_t info = h.apb_read(reg::kEccLogInfo);
-    auto matches = [&](const RefModel::EccEvent& event) {
-      return reg::ecc_log_pc(addr) == location_pc(event.location) && reg::ecc_log_bank(addr) == location_bank(event.location) &&
-             reg::ecc_log_row(addr) == location_row(event.location) && reg::ecc_log_col(addr) == location_col(event.location) &&
-             reg::ecc_log_word(info) == event.word && reg::ecc_log_syndrome(info) == event.syndrome &&
-             reg::ecc_log_ue(info) == event.uncorrectable && reg::ecc_log_source(info) == (event.rmw ? 1 : 0) &&
-             (addr & 0x0000f0e0u) == 0 && (info & 0xfffcec00u) == 0;
-    };
-    bool found = exact ? matches(events.front()) : std::any_of(events.begin(), events.end(), matches);
-    const auto& first = events.front();
-    expect(h, found,
-           "%s: log pc %d bank %d row %d col %d word %d syndrome 0x%02x UE %d source %d (0x%08x 0x%08x), %s pc %d bank %d "
-           "row %d col %d word %d syndrome 0x%02x UE %d source %d",
-           what, reg::ecc_log_pc(addr), reg::ecc_log_bank(addr), reg::ecc_log_row(addr), reg::ecc_log_col(addr),
-           reg::ecc_log_word(info), reg::ecc_log_syndrome(info), reg::ecc_log_ue(info), reg::ecc_log_source(info), addr,
-           info, exact ? "expected" : "matching none of the errors, the first being", location_pc(first.location),
-           location_bank(first.location), location_row(first.location), location_col(first.location), first.word,
-           first.syndrome, first.uncorrectable, first.rmw ? 1 : 0);
-  }
-
-  void clear_status(Harness& h) {
-    h.apb_write_ok(reg::kEccStatus, reg::kEccStatusCe | reg::kEccStatusUe | reg::kEccStatusLogValid);
-  }
-
-  // Reporting follows an error by at most 6 cycles after its data, which is before its R
-  static constexpr uint64_t kReportDelay = 8;
-
-  bool ecc_input_ = true;
-  std::set<uint32_t> written_;   // locations written in the DRAM since the last reset
-};
-
-// Flip patterns of one codeword bit or of two, by word
-struct FlipCase {
-  int word;
-  int first;
-  int second;   // -1 for a single flip
-};
-
-void flip_pattern(const FlipCase& item, Block& data_xor, uint32_t& check_xor) {
-  data_xor = Block{};
-  check_xor = 0;
-  for (int bit : {item.first, item.second}) {
-    if (bit < 0) continue;
-    if (bit < kWordDataBits) {
-      data_xor[size_t(8 * item.word + bit / 8)] ^= uint8_t(1u << (bit % 8));
-    } else {
-      check_xor ^= 1u << (8 * item.word + bit - kWordDataBits);
-    }
-  }
-}
 
 // ERRORS MET BY HOST READS
 // Every codeword bit of every word of a block, once on its own and twice paired with another bit,
@@ -873,16 +688,6 @@ class EccResetMidTraffic : public EccTest {
   }
 };
 SBM_REGISTER_TEST("ecc_reset_mid_traffic", EccResetMidTraffic);
-
-// PARTIAL WRITES UNDER ECC
-// A write whose strobes are neither all set nor all clear needs the old data of its block, which
-// the controller reads and merges before it writes the block with new check bits.
-uint32_t partial_strobe(Draw& draw) {
-  for (;;) {
-    uint32_t strobe = draw.strobe();
-    if (strobe != 0 && strobe != 0xffffffffu) return strobe;
-  }
-}
 
 // A partial write, then reads of its block from the other ports, some sent before its B
 class EccPartialWriteRead : public EccTest {

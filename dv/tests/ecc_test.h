@@ -1,0 +1,413 @@
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cstdarg>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <set>
+#include <vector>
+
+#include "secded.h"
+#include "traffic.h"
+
+namespace sbm {
+
+constexpr uint64_t kEccLatencyBound = 22400;
+
+// Rows that the scrub tests keep for the walk, below which host traffic stays out of their blocks
+constexpr int kScrubRows = 8;
+
+// ECC TEST BASE
+// Runs from a reset with ecc_enable high. Blocks are written in full and the test waits until
+// their data is in the DRAM before it flips stored bits, so that every later read of them comes
+// from the DRAM and meets the flips.
+class EccTest : public CheckedTest {
+ public:
+  void start(Harness& h) override {
+    h.set_ecc_enable(ecc_input_);
+    h.reset();
+    ref_.set_ecc(ecc_input_);
+    // The DRAM model expects the poison pattern exactly in the words the reference model poisons
+    ref_.set_poison_hook([&h](uint32_t where, unsigned words) {
+      h.dram().expect_poison(location_pc(where), location_bank(where), location_row(where), location_col(where), words);
+    });
+    CheckedTest::start(h);
+  }
+
+  // The bound with ECC on counts RMW reads and scrub writes, and is checked where its assumptions hold
+  void init_ecc(Harness& h) {
+    init(h);
+    latency_.set_bound(kEccLatencyBound + uint64_t(h.dram().read_delay() + 3) / 4);
+  }
+
+  void on_dram_data(uint64_t cycle, int pc, int bank, int row, int col, bool write, const Block& data,
+                    uint32_t) override {
+    uint32_t where = uint32_t(pc) << 24 | uint32_t(bank) << 20 | uint32_t(row) << 5 | uint32_t(col);
+    if (write) written_.insert(where);
+    if (scrub_.mode != ScrubMode::kOff) watch_scrub(cycle, where, write, data);
+  }
+
+  void on_reset(uint64_t cycle) override {
+    CheckedTest::on_reset(cycle);
+    written_.clear();
+    ScrubMode mode = scrub_.mode;
+    scrub_ = ScrubWatch();
+    scrub_.mode = mode;
+  }
+
+ protected:
+  uint32_t location(uint32_t addr) const { return ref_.map().location(addr); }
+
+  void flip(Harness& h, uint32_t addr, const Block& data_xor, uint32_t check_xor) {
+    uint32_t where = location(addr);
+    h.dram().flip(location_pc(where), location_bank(where), location_row(where), location_col(where), data_xor,
+                  check_xor);
+    ref_.inject(where, data_xor, check_xor, h.cycle());
+  }
+
+  void unflip(Harness& h, uint32_t addr, const Block& data_xor, uint32_t check_xor) {
+    uint32_t where = location(addr);
+    h.dram().flip(location_pc(where), location_bank(where), location_row(where), location_col(where), data_xor,
+                  check_xor);
+    ref_.clear_injection(where);
+  }
+
+  // One full beat per block, the ports taking the blocks in turn, then until every block is in
+  // the DRAM
+  void write_blocks(Harness& h, const std::vector<uint32_t>& addresses, Draw& draw) {
+    std::set<uint32_t> wanted;
+    for (size_t index = 0; index < addresses.size(); index++) {
+      h.axi(int(index % kNumPorts)).write_block(uint8_t(index % kIdCount), addresses[index], draw.block());
+      uint32_t where = location(addresses[index]);
+      written_.erase(where);
+      wanted.insert(where);
+    }
+    settle(h, 100000, "writes of the blocks");
+    uint64_t end = h.cycle() + 20000;
+    auto all_in = [&] {
+      return std::all_of(wanted.begin(), wanted.end(), [&](uint32_t where) { return written_.count(where) > 0; });
+    };
+    while (!all_in() && h.cycle() < end) cycles(h, 1);
+    expect(h, all_in(), "written blocks did not reach the DRAM within 20,000 cycles");
+    while (h.dram().data_in_flight()) cycles(h, 1);
+  }
+
+  void read_blocks(Harness& h, const std::vector<uint32_t>& addresses, int first_port = 0) {
+    for (size_t index = 0; index < addresses.size(); index++) {
+      h.axi(int((index + size_t(first_port)) % kNumPorts)).read_incr(uint8_t(index % kIdCount), addresses[index], 1);
+    }
+    settle(h, 100000, "reads of the blocks");
+  }
+
+  // Blocks at distinct DRAM locations on both pseudo-channels, or on one, outside the rows that
+  // the scrub tests keep for the walk
+  std::vector<uint32_t> distinct_blocks(Draw& draw, size_t count, int pc = -1) {
+    std::vector<uint32_t> addresses;
+    std::set<uint32_t> seen;
+    while (addresses.size() < count) {
+      uint32_t addr = block_address(draw.below(uint64_t(1) << 25));
+      uint32_t where = location(addr);
+      if (location_row(where) < kScrubRows || (pc >= 0 && location_pc(where) != pc)) continue;
+      if (seen.insert(where).second) addresses.push_back(addr);
+    }
+    return addresses;
+  }
+
+  // HANDSHAKES SEEN
+  void on_b(uint64_t, int, uint8_t, uint8_t, const AxiWriteBurst* burst) override {
+    if (burst) responded_.insert(burst->serial);
+  }
+  void on_r(uint64_t, int, uint8_t, const Block&, uint8_t, bool last, const AxiReadBurst* burst, int) override {
+    if (burst && last) returned_.insert(burst->serial);
+  }
+
+  // Runs until the condition holds, and ends the test as a hang otherwise
+  bool wait_for(Harness& h, const std::function<bool()>& condition, uint64_t max_cycles, const char* what) {
+    uint64_t end = h.cycle() + max_cycles;
+    while (!condition() && h.cycle() < end) cycles(h, 1);
+    bool held = condition();
+    expect(h, held, "%s: not done within %llu cycles", what, (unsigned long long)max_cycles);
+    if (!held) throw TestAbort{"hang"};
+    return held;
+  }
+  bool responded(uint64_t serial) const { return responded_.count(serial) > 0; }
+  bool returned(uint64_t serial) const { return returned_.count(serial) > 0; }
+
+  // Endless single-beat reads of random columns of the given pages, with IDs of their own
+  static Source page_reads(uint64_t seed, const std::vector<std::array<int, 3>>& pages) {
+    auto draw = std::make_shared<Draw>(seed);
+    return [=](Access& access) {
+      const auto& page = pages[draw->below(pages.size())];
+      access = read_access(uint8_t(draw->below(kIdCount)), page_address(page[0], page[1], page[2], int(draw->below(kNumCols))));
+      return true;
+    };
+  }
+
+  // ERROR REPORTING
+  // Counters, sticky bits, log and irq against the errors the reference model found since the
+  // last mark. With `exact` set, the errors were found one read at a time, so the log must hold
+  // the first of them.
+  struct Mark {
+    uint32_t ce[kNumPc];
+    uint32_t ue[kNumPc];
+    uint64_t ref_ce[kNumPc];
+    uint64_t ref_ue[kNumPc];
+    size_t events;
+  };
+
+  Mark mark(Harness& h) {
+    Mark m;
+    for (int pc = 0; pc < kNumPc; pc++) {
+      m.ce[pc] = h.apb_read(reg::kCntEccCe + 16 * uint32_t(pc));
+      m.ue[pc] = h.apb_read(reg::kCntEccUe + 16 * uint32_t(pc));
+      m.ref_ce[pc] = ref_.corrected(pc);
+      m.ref_ue[pc] = ref_.uncorrectable(pc);
+    }
+    m.events = ref_.ecc_events().size();
+    return m;
+  }
+
+  void check_counters(Harness& h, const Mark& from, const char* what) {
+    cycles(h, kReportDelay);
+    for (int pc = 0; pc < kNumPc; pc++) {
+      uint32_t ce = h.apb_read(reg::kCntEccCe + 16 * uint32_t(pc)) - from.ce[pc];
+      uint32_t ue = h.apb_read(reg::kCntEccUe + 16 * uint32_t(pc)) - from.ue[pc];
+      uint64_t want_ce = ref_.corrected(pc) - from.ref_ce[pc];
+      uint64_t want_ue = ref_.uncorrectable(pc) - from.ref_ue[pc];
+      expect(h, ce == want_ce && ue == want_ue, "%s: CNT_ECC_CE[%d] rose by %u and CNT_ECC_UE[%d] by %u, expected %llu and %llu",
+             what, pc, ce, pc, ue, (unsigned long long)want_ce, (unsigned long long)want_ue);
+    }
+  }
+
+  // ECC_STATUS and the log after the errors since `from`, when STATUS and the log were clear there
+  void check_status(Harness& h, const Mark& from, bool exact, const char* what) {
+    cycles(h, kReportDelay);
+    std::vector<RefModel::EccEvent> events(ref_.ecc_events().begin() + long(from.events), ref_.ecc_events().end());
+    bool any_ce = false, any_ue = false;
+    for (const auto& event : events) (event.uncorrectable ? any_ue : any_ce) = true;
+    uint32_t status = h.apb_read(reg::kEccStatus);
+    uint32_t want = (any_ce ? reg::kEccStatusCe : 0) | (any_ue ? reg::kEccStatusUe : 0) |
+                    (events.empty() ? 0 : reg::kEccStatusLogValid);
+    expect(h, status == want, "%s: ECC_STATUS 0x%x, expected 0x%x after %zu errors", what, status, want, events.size());
+    if (events.empty() || !(status & reg::kEccStatusLogValid)) return;
+    uint32_t addr = h.apb_read(reg::kEccLogAddr);
+    uint32_t info = h.apb_read(reg::kEccLogInfo);
+    auto matches = [&](const RefModel::EccEvent& event) {
+      return reg::ecc_log_pc(addr) == location_pc(event.location) && reg::ecc_log_bank(addr) == location_bank(event.location) &&
+             reg::ecc_log_row(addr) == location_row(event.location) && reg::ecc_log_col(addr) == location_col(event.location) &&
+             reg::ecc_log_word(info) == event.word && reg::ecc_log_syndrome(info) == event.syndrome &&
+             reg::ecc_log_ue(info) == event.uncorrectable && reg::ecc_log_source(info) == uint32_t(event.source) &&
+             (addr & 0x0000f0e0u) == 0 && (info & 0xfffcec00u) == 0;
+    };
+    bool found = exact ? matches(events.front()) : std::any_of(events.begin(), events.end(), matches);
+    const auto& first = events.front();
+    expect(h, found,
+           "%s: log pc %d bank %d row %d col %d word %d syndrome 0x%02x UE %d source %d (0x%08x 0x%08x), %s pc %d bank %d "
+           "row %d col %d word %d syndrome 0x%02x UE %d source %d",
+           what, reg::ecc_log_pc(addr), reg::ecc_log_bank(addr), reg::ecc_log_row(addr), reg::ecc_log_col(addr),
+           reg::ecc_log_word(info), reg::ecc_log_syndrome(info), reg::ecc_log_ue(info), reg::ecc_log_source(info), addr,
+           info, exact ? "expected" : "matching none of the errors, the first being", location_pc(first.location),
+           location_bank(first.location), location_row(first.location), location_col(first.location), first.word,
+           first.syndrome, first.uncorrectable, first.source);
+  }
+
+  void clear_status(Harness& h) {
+    h.apb_write_ok(reg::kEccStatus, reg::kEccStatusCe | reg::kEccStatusUe | reg::kEccStatusLogValid);
+  }
+
+  // Reporting follows an error by at most 6 cycles after its data, which is before its R
+  static constexpr uint64_t kReportDelay = 8;
+
+  // PATROL SCRUB
+  // While watched, a DRAM read of the next block of a pseudo-channel's walk is taken as its scrub
+  // read, and the reference model predicts its errors and write-back. In strict mode every read or
+  // write of a block below row kScrubRows must be the scrub's, except blocks that the test lends
+  // to the host. Loose mode lets host accesses to any block pass and only follows the walk.
+  enum class ScrubMode { kOff, kStrict, kLoose };
+
+  struct ScrubWatch {
+    ScrubMode mode = ScrubMode::kOff;
+    bool started[kNumPc] = {};
+    uint32_t first_step[kNumPc] = {};
+    uint32_t next_step[kNumPc] = {};
+    uint64_t reads[kNumPc] = {};
+    uint64_t write_backs[kNumPc] = {};
+    uint64_t first_cycle[kNumPc] = {};
+    uint64_t last_cycle[kNumPc] = {};
+    uint64_t events = 0;   // errors the scrub reads found
+    std::map<uint32_t, RefModel::ScrubOutcome> pending;   // write-backs owed, by location
+    std::set<uint32_t> host;   // blocks the host may access, never taken as the walk's
+    std::map<uint32_t, uint64_t> seen;   // cycle of each scrub read, by location
+  };
+
+  bool scrub_region(uint32_t where) const { return location_row(where) < kScrubRows; }
+
+  void watch_scrub(uint64_t cycle, uint32_t where, bool write, const Block& data) {
+    int pc = location_pc(where);
+    bool strict = scrub_.mode == ScrubMode::kStrict && scrub_region(where) && !scrub_.host.count(where);
+    if (write) {
+      auto owed = scrub_.pending.find(where);
+      if (owed != scrub_.pending.end()) {
+        scrub_.write_backs[pc]++;
+        if (data != owed->second.image) {
+          scrub_fault("scrub write-back of pc %d bank %d row %d col %d writes %s, expected %s", pc, location_bank(where),
+                      location_row(where), location_col(where), block_text(data).c_str(),
+                      block_text(owed->second.image).c_str());
+        }
+        scrub_.pending.erase(owed);
+      } else if (strict) {
+        scrub_fault("write to pc %d bank %d row %d col %d, which no host write and no scrub write-back explains", pc,
+                    location_bank(where), location_row(where), location_col(where));
+      }
+      return;
+    }
+    // Loose mode takes a read a little ahead of the walk as a scrub read too, because a scrub whose
+    // old data was forwarded from a queued write reads nothing
+    uint32_t ahead = (scrub_step(where) + kScrubSteps - scrub_.next_step[pc]) % kScrubSteps;
+    bool next = false;
+    if (!scrub_.started[pc]) {
+      next = scrub_region(where) && !scrub_.host.count(where);
+    } else if (scrub_.mode == ScrubMode::kStrict) {
+      next = ahead == 0;
+    } else {
+      next = ahead < 64 && !scrub_.host.count(where);
+    }
+    if (!next) {
+      if (strict) {
+        uint32_t expected = scrub_location(pc, scrub_.next_step[pc]);
+        scrub_fault("DRAM read of pc %d bank %d row %d col %d off the scrub walk, whose next block is bank %d row %d col %d",
+                    pc, location_bank(where), location_row(where), location_col(where), location_bank(expected),
+                    location_row(expected), location_col(expected));
+      }
+      return;
+    }
+    if (!scrub_.started[pc]) {
+      scrub_.started[pc] = true;
+      scrub_.first_step[pc] = scrub_step(where);
+      scrub_.first_cycle[pc] = cycle;
+    }
+    scrub_.next_step[pc] = (scrub_step(where) + 1) % kScrubSteps;
+    scrub_.reads[pc]++;
+    scrub_.last_cycle[pc] = cycle;
+    scrub_.seen[where] = cycle;
+    RefModel::ScrubOutcome outcome = ref_.scrub(where, cycle);
+    scrub_.events += outcome.events.size();
+    if (outcome.write_back) scrub_.pending[where] = outcome;
+  }
+
+  void scrub_fault(const char* format_string, ...) __attribute__((format(printf, 2, 3))) {
+    char text[512];
+    va_list args;
+    va_start(args, format_string);
+    vsnprintf(text, sizeof text, format_string, args);
+    va_end(args);
+    scrub_faults_++;
+    on_scrub_fault(text);
+  }
+  virtual void on_scrub_fault(const std::string& text) { harness().error("%s", text.c_str()); }
+
+  void set_scrub_interval(Harness& h, uint32_t interval) { h.apb_write_ok(reg::kScrubInterval, interval); }
+
+  // Waits for the first scrub read of both pseudo-channels
+  void wait_scrub_start(Harness& h, uint64_t max_cycles) {
+    uint64_t end = h.cycle() + max_cycles;
+    while (!(scrub_.started[0] && scrub_.started[1]) && h.cycle() < end) cycles(h, 1);
+    expect(h, scrub_.started[0] && scrub_.started[1], "no scrub read on PC0 (%d) or PC1 (%d) within %llu cycles",
+           scrub_.started[0], scrub_.started[1], (unsigned long long)max_cycles);
+    if (!scrub_.started[0] || !scrub_.started[1]) throw TestAbort{"no scrub"};
+  }
+
+  // Waits until the walk of a pseudo-channel has passed the given step
+  void wait_scrub_past(Harness& h, int pc, uint32_t step, uint64_t max_cycles) {
+    uint64_t end = h.cycle() + max_cycles;
+    auto passed = [&] { return scrub_.started[pc] && scrub_.next_step[pc] - scrub_.first_step[pc] > step - scrub_.first_step[pc]; };
+    while (!passed() && h.cycle() < end) cycles(h, 1);
+    expect(h, passed(), "the scrub walk of PC%d did not pass step %u within %llu cycles (next step %u)", pc, step,
+           (unsigned long long)max_cycles, scrub_.next_step[pc]);
+    if (!passed()) throw TestAbort{"scrub stopped"};
+  }
+
+  // Stops the scrub, lets every owed write-back land and compares the scrub counters with the
+  // reads and write-backs seen at the DFI since `from`
+  struct ScrubMark {
+    uint32_t scrubs[kNumPc];
+    uint32_t write_backs[kNumPc];
+    uint64_t reads[kNumPc];
+    uint64_t seen_write_backs[kNumPc];
+    uint64_t ref_write_backs[kNumPc];
+  };
+
+  ScrubMark scrub_mark(Harness& h) {
+    ScrubMark m;
+    for (int pc = 0; pc < kNumPc; pc++) {
+      m.scrubs[pc] = h.apb_read(reg::kCntScrub + 16 * uint32_t(pc));
+      m.write_backs[pc] = h.apb_read(reg::kCntScrubWb + 16 * uint32_t(pc));
+      m.reads[pc] = scrub_.reads[pc];
+      m.seen_write_backs[pc] = scrub_.write_backs[pc];
+      m.ref_write_backs[pc] = ref_.scrub_write_backs(pc);
+    }
+    return m;
+  }
+
+  void stop_scrub_and_count(Harness& h, const ScrubMark& from, const char* what) {
+    set_scrub_interval(h, 0);
+    uint64_t end = h.cycle() + 5000;
+    while ((!scrub_.pending.empty() || h.dram().data_in_flight()) && h.cycle() < end) cycles(h, 1);
+    cycles(h, 200);
+    expect(h, scrub_.pending.empty(), "%s: %zu scrub write-backs predicted and not seen", what, scrub_.pending.size());
+    for (int pc = 0; pc < kNumPc; pc++) {
+      uint32_t scrubs = h.apb_read(reg::kCntScrub + 16 * uint32_t(pc)) - from.scrubs[pc];
+      uint32_t write_backs = h.apb_read(reg::kCntScrubWb + 16 * uint32_t(pc)) - from.write_backs[pc];
+      uint64_t reads = scrub_.reads[pc] - from.reads[pc];
+      uint64_t seen = scrub_.write_backs[pc] - from.seen_write_backs[pc];
+      uint64_t predicted = ref_.scrub_write_backs(pc) - from.ref_write_backs[pc];
+      expect(h, scrubs == reads, "%s: CNT_SCRUB[%d] rose by %u, %llu scrub reads seen on the DFI", what, pc, scrubs,
+             (unsigned long long)reads);
+      expect(h, write_backs == predicted && seen == predicted,
+             "%s: CNT_SCRUB_WB[%d] rose by %u and %llu write-backs were seen, %llu predicted", what, pc, write_backs,
+             (unsigned long long)seen, (unsigned long long)predicted);
+    }
+  }
+
+  bool ecc_input_ = true;
+  std::set<uint32_t> written_;   // locations written in the DRAM since the last reset
+  ScrubWatch scrub_;
+  uint64_t scrub_faults_ = 0;
+  std::set<uint64_t> responded_;   // write bursts with their B
+  std::set<uint64_t> returned_;    // read bursts with their last R
+};
+
+// Flip patterns of one codeword bit or of two, by word
+struct FlipCase {
+  int word;
+  int first;
+  int second;   // -1 for a single flip
+};
+
+inline void flip_pattern(const FlipCase& item, Block& data_xor, uint32_t& check_xor) {
+  data_xor = Block{};
+  check_xor = 0;
+  for (int bit : {item.first, item.second}) {
+    if (bit < 0) continue;
+    if (bit < kWordDataBits) {
+      data_xor[size_t(8 * item.word + bit / 8)] ^= uint8_t(1u << (bit % 8));
+    } else {
+      check_xor ^= 1u << (8 * item.word + bit - kWordDataBits);
+    }
+  }
+}
+
+// PARTIAL WRITES UNDER ECC
+// A write whose strobes are neither all set nor all clear needs the old data of its block, which
+// the controller reads and merges before it writes the block with new check bits.
+inline uint32_t partial_strobe(Draw& draw) {
+  for (;;) {
+    uint32_t strobe = draw.strobe();
+    if (strobe != 0 && strobe != 0xffffffffu) return strobe;
+  }
+}
+
+
+}  // namespace sbm
