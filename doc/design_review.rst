@@ -450,6 +450,33 @@ do not exist yet, so only the model runs cover these findings today.
      - A completion takes no data-bus slot and needs no batch, so it goes in either direction.
      - ``ecc_scrub_ue_read_waits`` (not yet built), ``rmw_complete_dir`` (``make model``)
 
+Code review of SEC-DED
+----------------------
+
+A review of the SEC-DED tests against the specification found the data of an uncorrectable read
+beat defined twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - The SEC-DED section gave a SLVERR beat the data as read, while the ordering section left it
+       unconstrained, and the tests accepted a word with a CE in a SLVERR beat both corrected and
+       as read. A decoder that passes the raw word of a CE next to a UE, or data from the wrong
+       write, would pass.
+     - Spec ambiguity, fault unnoticed
+     - One text in SEC-DED (Writes and reads): each word of a SLVERR beat carries what the decoder
+       gives it (a UE word as read, a CE word corrected, a clean word as read), and which write's
+       data the words hold follows the ordering rules as for any read. The reference model
+       expects exactly that.
+     - ``ecc_reporting`` (a CE beside a UE in one beat), ``ref_model_selftest``
+
 Test plan
 ---------
 

@@ -540,8 +540,8 @@ Ordering and visibility
 
 The unit of ordering is the 32-byte block. Two accesses meet only when they address the same block
 after the address map, and accesses to different blocks never affect each other's data. The rules
-below hold within one reset and concern beats with an OKAY response. Error beats write nothing and
-read nothing.
+below hold within one reset and concern beats with an OKAY response and the SLVERR beats of
+uncorrectable words (see SEC-DED). Other error beats write nothing and read nothing.
 
 For a write beat w we write AW(w), W(w) and B(w) for the cycles of its burst's AW handshake, its own
 W handshake and its burst's B handshake. For a read beat r we write AR(r) for the cycle of its burst's
@@ -600,7 +600,7 @@ Partial write then read                    As any write: merged by byte, read se
 Partial write, ECC on                      As any write, merged onto every write to the block that precedes it
 Write with no strobes                      Takes its place in the write order and changes no byte
 Scrub meeting writes to its block          Invisible at the ports, and no write is lost
-Read of an uncorrectable word              SLVERR beat whose data these rules do not constrain
+Read of an uncorrectable word              SLVERR beat, each word as decoded, from a prefix as any read
 =========================================  ===========================================================================
 
 How the rules are met
@@ -631,8 +631,8 @@ Ordering with ECC on
 
 With ECC on the rules above hold unchanged at the ports. A write with no strobes keeps its place in
 the block's write order and changes no byte, and a scrub is invisible at the ports. A read beat that
-meets an uncorrectable error returns SLVERR (see SEC-DED), and the rules above do not constrain its
-data. The points below say how the queues keep the rules when partial writes are merged by
+meets an uncorrectable error returns SLVERR with each word as SEC-DED gives it, and which writes its
+words hold follows the rules above. The points below say how the queues keep the rules when partial writes are merged by
 read-modify-write (RMW) and when the scrub engine writes the DRAM. The RMW buffer has 8 entries per
 pseudo-channel.
 
@@ -1217,8 +1217,10 @@ them and the whole block is written with new check bits. Its outcome at the port
 of Ordering and visibility, as with ECC off.
 
 A DRAM read of a host beat is decoded word by word. A beat that has a UE in any of its four words
-returns RRESP SLVERR with the data as read. Otherwise it returns OKAY with every CE corrected. The
-controller does not write a corrected word back on a host read. Patrol scrub does that. A read that
+returns RRESP SLVERR, and otherwise OKAY. Each 64-bit word of the beat carries what the decoder gives
+it: a word with a UE as read from the DRAM, a word with a CE corrected, and a clean word as read.
+Which write's data those words hold follows the rules of Ordering and visibility, as for any read.
+The controller does not write a corrected word back on a host read. Patrol scrub does that. A read that
 is served from the write buffer (a forwarded read) is not decoded and reports no error.
 
 Software must write a block before it reads it with ECC on, or it reads whatever the device holds.
@@ -1234,7 +1236,7 @@ it.
 ============  ==============================================  ==============================================
 Found by      Corrected error (CE)                            Uncorrectable error (UE)
 ============  ==============================================  ==============================================
-Host read     OKAY with the corrected data, no write-back     SLVERR for the beat, data as read
+Host read     OKAY with the corrected data, no write-back     SLVERR for the beat, each word as decoded
 RMW read      New bytes merged over the corrected data, the   New bytes merged over the data as read. A word
               block written with valid check bits             that the write's strobes cover fully gets
                                                               valid check bits. Any other word is poisoned
