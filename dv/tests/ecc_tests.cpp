@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <set>
 #include <vector>
 
@@ -801,7 +802,10 @@ class EccPartialOverErrors : public EccTest {
 SBM_REGISTER_TEST("ecc_poison_word", EccPartialOverErrors);
 
 // A write with no strobe set completes with OKAY and no DRAM access, between a full write and a
-// read of its block
+// read of its block. Then, while reads stream to other blocks so that writes stay queued, a full
+// write F and a write with no strobes N from one port are followed by a read of the block after
+// N's B and a partial write behind it: the read must see F, so N may complete only after F has
+// issued (E1).
 class EccNoStrobeWrite : public EccTest {
   void run(Harness& h) override {
     init_ecc(h);
@@ -820,13 +824,26 @@ class EccNoStrobeWrite : public EccTest {
     for (uint32_t addr : blocks) touched += written_.count(location(addr));
     expect(h, touched == 0, "%zu writes without strobes reached the DRAM", touched);
 
-    // Behind a full write of another port, the empty write must not let a read pass the full one
+    // Behind a queued full write, from the same port and from another one
+    std::vector<std::array<int, 3>> pages;
+    for (int k = 0; k < 8; k++) pages.push_back({k % kNumPc, int(draw.below(kNumBanks)), kScrubRows + int(draw.below(kNumRows - kScrubRows))});
+    traffic_.set_source(3, page_reads(h.seed() * 71, pages));
     for (size_t index = 0; index < blocks.size(); index++) {
-      int port = int(index % kNumPorts);
+      int port = int(index % 3);
+      int other = index % 2 ? port : (port + 1) % 3;
       h.axi(port).write_block(uint8_t(draw.below(kIdCount)), blocks[index], draw.block());
-      h.axi(port).write_block(uint8_t(draw.below(kIdCount)), blocks[index], draw.block(), 0);
-      h.axi((port + 1) % kNumPorts).read_incr(uint8_t(draw.below(kIdCount)), blocks[index], 1);
+      cycles(h, draw.below(3));
+      uint64_t empty = h.axi(other).write_block(uint8_t(draw.below(kIdCount)), blocks[index], draw.block(), 0);
+      uint64_t end = h.cycle() + 20000;
+      while (!responded(empty) && h.cycle() < end) cycles(h, 1);
+      cycles(h, draw.below(4));
+      h.axi((port + 2) % 3).read_incr(uint8_t(draw.below(kIdCount)), blocks[index], 1);
+      h.axi(port).write_block(uint8_t(draw.below(kIdCount)), blocks[index], draw.block(), partial_strobe(draw));
+      cycles(h, draw.below(20));
     }
+    traffic_.set_source(3, nullptr);
+    settle(h, 100000, "writes without strobes behind full writes");
+    read_blocks(h, blocks, 1);
   }
 };
 SBM_REGISTER_TEST("ecc_no_strobe_between", EccNoStrobeWrite);
