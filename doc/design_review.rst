@@ -314,8 +314,9 @@ One reviewer read the requirements and the plan with SEC-DED, read-modify-write 
 scrub, and reported E1 to E5. The two RMW models of ``make model`` were then written and run before
 any RMW RTL, and M1 to M12 are their counterexamples, each found again by a run with its fix
 switched off (section Ordering models of the specification). M1, M2 and M12 changed the plan, and M9
-and M10 made a rule of it exact. The others show why a rule already in it is needed. The tests named below are built with the RMW RTL and
-do not exist yet, so only the model runs cover these findings today.
+and M10 made a rule of it exact. The others show why a rule already in it is needed. The tests named
+below were written from the specification before the RMW and scrub RTL. Until that RTL is in, the
+ones that need it fail and are listed as known issues, so only the model runs cover those findings.
 
 .. list-table::
    :header-rows: 1
@@ -334,7 +335,7 @@ do not exist yet, so only the model runs cover these findings today.
      - Ordering violation, silent corruption
      - A write that completes without a DRAM write (clean or UE scrub, no strobes) completes only
        once its own WAW wait is clear.
-     - ``ecc_scrub_behind_full_write``, ``ecc_no_strobe_between`` (not yet built),
+     - ``ecc_scrub_behind_full_write``, ``ecc_no_strobe_between``,
        ``rmw_scrub_complete``, ``rmw_no_strobe_complete`` (``make model``)
    * - E2
      - Issuable partial writes hold every RMW buffer entry below the high watermark while reads
@@ -345,7 +346,7 @@ do not exist yet, so only the model runs cover these findings today.
      - Every queued write counts in the watermark level. A write batch starts only with an
        issuable write and ends when none is. An RMW batch starts after the minimum read batch
        when a partial write waits for an RMW entry and a write is issuable.
-     - ``ecc_rmw_entries_held``, ``ecc_raw_batch_unissuable`` (not yet built), ``rmw_batch``,
+     - ``ecc_rmw_entries_held``, ``ecc_raw_batch_unissuable``, ``rmw_batch``,
        ``rmw_batch_issuable`` (``make model``)
    * - E3
      - Host read H waits on partial write W, and hits to another row take H to the bypass limit.
@@ -354,53 +355,53 @@ do not exist yet, so only the model runs cover these findings today.
      - Deadlock
      - The RMW read enters in its write's cycle, or in the next on the first read lane ahead of
        host reads, so every read that can wait on W is younger than it.
-     - ``ecc_bypass_limit_partial`` (not yet built), ``rmw_read_first`` (``make model``)
+     - ``ecc_bypass_limit_partial``, ``rmw_read_first`` (``make model``)
    * - E4
      - Fixed poison check bits equal the columns of two data bits of some word, which then decodes
        clean, or as a CE that a scrub writes back with valid check bits.
      - Silent corruption
      - Poisoned check bits are the encoding of the merged data XOR a fixed weight-2 pattern, so
        every read of the word sees an even-weight syndrome and reports a UE.
-     - ``ecc_poison_word`` (not yet built). The models do not cover it, because they abstract the
-       code.
+     - ``ecc_poison_word``, ``ecc_scrub_poisoned``, ``ecc_rmw_errors``, ``ecc_scrub_errors``. The
+       models do not cover it, because they abstract the code.
    * - E5
      - With the auto-start input high, initialization starts at reset release, so every write of
        ECC_CTRL.EN gets PSLVERR and ECC can never be enabled.
      - Feature unusable
      - EN resets from a static top input sampled in reset, and only EN is locked.
-     - ``ecc_enable_input`` (not yet built)
+     - ``ecc_enable_input``, ``ecc_ctrl_locked_traffic``
    * - M1
      - Full write F and partial write P to block X are queued, P's WAW wait names F, and host
        reads of X wait on P. Reads stream on the other ports. The RAW trigger of the plan needs P
        itself to be issuable, and F, which is, is waited on by no read, so no write batch starts.
      - Hang
      - The RAW trigger holds when a read waits on a write and any write is issuable.
-     - ``ecc_raw_waw_chain`` (not yet built), ``rmw_any_write`` (``make model``)
+     - ``ecc_raw_waw_chain``, ``rmw_any_write`` (``make model``)
    * - M2
      - A scrub is due and waits for an RMW entry that issuable partial writes hold below the high
        watermark, under a read stream. The RMW trigger of the plan counts only partial writes
        waiting at a port, so the scrub engine stops for good.
      - Hang of the scrub
      - The RMW trigger also holds when a due scrub waits for an RMW entry.
-     - ``ecc_scrub_rmw_starved`` (not yet built), ``rmw_scrub_trigger`` (``make model``)
+     - ``ecc_scrub_rmw_starved``, ``rmw_scrub_trigger`` (``make model``)
    * - M3
      - Partial write P to X waits for its old data, and a younger full write to X, which is
        issuable, is picked oldest first among the issuable writes and reaches the DRAM before P.
      - Ordering violation
      - Explicit WAW wait, set at insert and cleared by the issue or completion of the older write.
-     - ``ecc_waw_partial_full`` (not yet built), ``rmw_waw_wait`` (``make model``)
+     - ``ecc_waw_partial_full``, ``rmw_waw_wait`` (``make model``)
    * - M4
      - The RMW read of partial write P matches P itself as the youngest write to X, and P waits
        for its RMW read.
      - Deadlock
      - The RMW lookup matches only writes older than its own.
-     - ``ecc_partial_same_block`` (not yet built), ``rmw_older_only`` (``make model``)
+     - ``ecc_partial_same_block``, ``rmw_older_only`` (``make model``)
    * - M5
      - An RMW read returns a UE in a word that the partial write does not cover, and the merged
        word is written with check bits that decode clean.
      - Silent corruption
      - The word is written poisoned (E4).
-     - ``ecc_poison_word`` (not yet built), ``rmw_poison`` (``make model``)
+     - ``ecc_poison_word``, ``rmw_poison`` (``make model``)
    * - M6
      - Partial write P is inserted with its RMW read owed, and host reads of X fill the read queue
        ahead of that read and wait on P.
@@ -408,7 +409,7 @@ do not exist yet, so only the model runs cover these findings today.
      - The RMW read enters ahead of later host reads (E3), and host reads leave one read-queue
        entry per RMW buffer entry free. Either rule alone avoids the deadlock in the model, and
        the second keeps the RMW read from ever stalling.
-     - ``ecc_rmw_read_queue_full`` (not yet built), ``rmw_rq_reserve``, ``rmw_no_reserve``
+     - ``ecc_rmw_read_queue_full``, ``rmw_rq_reserve``, ``rmw_no_reserve``
        (``make model``)
    * - M7
      - In one cycle full write F to X takes insert lane 0 and partial write P to X lane 1. P's RMW
@@ -416,39 +417,39 @@ do not exist yet, so only the model runs cover these findings today.
        data from before F over F.
      - Silent corruption
      - The RMW lookup of a lane 1 write includes the lane 0 write of its cycle.
-     - ``ecc_partial_same_block`` (not yet built), ``rmw_pipe_lane_raw`` (``make model``)
+     - ``ecc_partial_same_block``, ``ecc_same_cycle_writes``, ``rmw_pipe_lane_raw`` (``make model``)
    * - M8
      - Two full writes to X enter on both lanes of one cycle. The lane 1 write records no WAW wait
        and is picked first.
      - Ordering violation
      - The WAW lookup of a lane 1 write includes the lane 0 write of its cycle.
-     - ``ecc_waw_partial_full`` (not yet built), ``rmw_pipe_lane_waw`` (``make model``)
+     - ``ecc_waw_partial_full``, ``ecc_same_cycle_writes``, ``rmw_pipe_lane_waw`` (``make model``)
    * - M9
      - The RMW read of P enters in the cycle its matching partial write issues. It records the
        write's tag, but the broadcast of that cycle reaches only entries already queued.
      - Deadlock
      - The tag broadcast of a cycle is also compared with the match of every RMW read inserted
        in it.
-     - ``ecc_rmw_write_issue_same_cycle`` (not yet built), ``rmw_pipe_rmw_tag`` (``make model``)
+     - ``ecc_rmw_write_issue_same_cycle``, ``rmw_pipe_rmw_tag`` (``make model``)
    * - M10
      - A write to X enters in the cycle the older write to X issues and records it as its WAW
        wait, which the broadcast of that cycle does not clear.
      - Deadlock
      - The tag broadcast of a cycle also clears a WAW wait found in that cycle.
-     - ``ecc_rmw_write_issue_same_cycle`` (not yet built), ``rmw_pipe_waw_tag`` (``make model``)
+     - ``ecc_rmw_write_issue_same_cycle``, ``rmw_pipe_waw_tag`` (``make model``)
    * - M11
      - Partial writes P1 and P2 to X enter on both lanes and their RMW reads enter a cycle later,
        when both writes are queued. P1's read matches P2 and P2's read matches P2 itself.
      - Deadlock
      - A late RMW lookup stops at its own write's entry.
-     - ``ecc_partial_same_block`` (not yet built), ``rmw_pipe_age`` (``make model``)
+     - ``ecc_partial_same_block``, ``ecc_same_cycle_writes``, ``rmw_pipe_age`` (``make model``)
    * - M12
      - Scrub S of X reads an uncorrectable word and will complete without a write, and host reads
        of X wait on S. If a completion needed a write batch, none would start, because no queued
        write is issuable.
      - Deadlock
      - A completion takes no data-bus slot and needs no batch, so it goes in either direction.
-     - ``ecc_scrub_ue_read_waits`` (not yet built), ``rmw_complete_dir`` (``make model``)
+     - ``ecc_scrub_ue_read_waits``, ``rmw_complete_dir`` (``make model``)
 
 Code review of SEC-DED
 ----------------------
@@ -475,7 +476,8 @@ beat defined twice.
        gives it (a UE word as read, a CE word corrected, a clean word as read), and which write's
        data the words hold follows the ordering rules as for any read. The reference model
        expects exactly that.
-     - ``ecc_reporting`` (a CE beside a UE in one beat), ``ref_model_selftest``
+     - ``ecc_reporting`` and ``ecc_scrub_poisoned`` (a CE beside a UE in one beat),
+       ``ref_model_selftest``
 
 Test plan
 ---------
@@ -554,6 +556,11 @@ Every test checks data and response order, every DRAM rule and the refresh debt.
   correction of the two-stage issue loop (P1, P2 and the cases after the second table).
 - ``random_mix_stress`` and the other ``_stress`` tests: the random and data tests again with resets
   in mid-traffic, error bursts, backpressure and register writes under traffic.
+- ``ecc_*``: SEC-DED with ECC on. Errors in every word and bit met by host reads, RMW reads and
+  scrubs, reporting and injection, partial writes on one block from several ports and insert lanes,
+  the cases E1 to E5 and M1 to M12, the scrub walk and interval, power states and resets with RMW
+  reads and scrubs in flight, random mixes, and the four target workloads. ``ecc_scrub_watch_selftest``
+  shows that the scrub monitor reports a broken walk or a wrong write-back.
 - ``dram_selftest``, ``dram_checker_in_loop``, ``ref_model_selftest``: the DRAM model flags every
   rule broken on purpose, also with the controller in the loop, and the reference model judges its
   own cases.
