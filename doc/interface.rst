@@ -722,8 +722,8 @@ the RMW trigger, and the bypass limit, which it lets reach any queued entry at a
 add an endless stream of eligible reads to another bank. The RMW pipeline model follows the write
 queue cycle by cycle, with two write insert lanes, RMW reads entering in their write's cycle or the
 next, and writes issued in the cycle of those lookups. Each fix below is part of this
-specification, and the model finds the failing case again when the fix is taken out. The tests are
-built with the RMW RTL and do not exist yet.
+specification, and the model finds the failing case again when the fix is taken out. The tests were
+written before the RMW RTL.
 
 =============================================  ===========================================  ==============================
 Failing case without the fix                   Fix                                          Test
@@ -1866,8 +1866,9 @@ Steps 2 to 4                                  89,228
 ============================================  ==========
 
 Steps 2 to 4 take 89,228 CK, which is 22,307 cycles. With 40 cycles before the queue, 4 for a
-power-down exit and 49 after the pick, the bound with ECC on is 22,400 cycles (62.2 us). No test
-checks it yet, because the RMW RTL is not written.
+power-down exit and 49 after the pick, the bound with ECC on is 22,400 cycles (62.2 us). The ECC
+tests whose runs meet these assumptions check every read against it (``ecc_rmw_random_mix`` and the
+tests of E2, E3 and M1, among others).
 
 Self-refresh entry with ECC on drains the same 64 reads and 64 writes per pseudo-channel, because
 the RMW reads of the queued writes are among the queued reads, and scrub pauses once SR_REQ is
