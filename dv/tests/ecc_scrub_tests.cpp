@@ -483,7 +483,8 @@ class EccScrubUeReadWaits : public EccScrubTest {
     set_scrub_interval(h, 0);
     cycles(h, 500);
     check_counters(h, errors, "scrub and host reads of UE blocks");
-    uint32_t write_backs = h.apb_read(reg::kCntScrubWb) + h.apb_read(reg::kCntScrubWb + 16) - from.write_backs[0] - from.write_backs[1];
+    uint32_t write_backs = scrub_counter(h, reg::kCntScrubWb) + scrub_counter(h, reg::kCntScrubWb + 16) -
+                           from.write_backs[0] - from.write_backs[1];
     expect(h, write_backs == 0 && written_.empty(), "%u scrub write-backs and %zu blocks written with only UE blocks scrubbed",
            write_backs, written_.size());
   }
@@ -535,7 +536,7 @@ class EccScrubRace : public EccScrubTest {
     }
     settle(h, 50000, "accesses racing the scrub");
     cycles(h, 3 * interval_);
-    uint32_t write_backs = h.apb_read(reg::kCntScrubWb) + h.apb_read(reg::kCntScrubWb + 16);
+    uint32_t write_backs = scrub_counter(h, reg::kCntScrubWb) + scrub_counter(h, reg::kCntScrubWb + 16);
     expect(h, write_backs == 0, "%u scrub write-backs with every block clean", write_backs);
     for (const auto& entry : dram_writes_) {
       expect(h, entry.second <= host_writes[entry.first], "pc %d bank %d row %d col %d written %u times by %u host writes",

@@ -308,7 +308,19 @@ class EccTest : public CheckedTest {
   }
   virtual void on_scrub_fault(const std::string& text) { harness().error("%s", text.c_str()); }
 
-  void set_scrub_interval(Harness& h, uint32_t interval) { h.apb_write_ok(reg::kScrubInterval, interval); }
+  // A scrub register that answers PSLVERR ends the test, because nothing after it could be judged
+  void set_scrub_interval(Harness& h, uint32_t interval) {
+    if (!h.apb_write(reg::kScrubInterval, interval)) return;
+    h.error("APB write of 0x%08x to SCRUB_INTERVAL gave PSLVERR", interval);
+    throw TestAbort{"scrub registers"};
+  }
+
+  uint32_t scrub_counter(Harness& h, uint32_t addr) {
+    uint32_t data = 0;
+    if (!h.apb_read(addr, data)) return data;
+    h.error("APB read of scrub counter 0x%03x gave PSLVERR", addr);
+    throw TestAbort{"scrub registers"};
+  }
 
   // Waits for the first scrub read of both pseudo-channels
   void wait_scrub_start(Harness& h, uint64_t max_cycles) {
@@ -342,8 +354,8 @@ class EccTest : public CheckedTest {
   ScrubMark scrub_mark(Harness& h) {
     ScrubMark m;
     for (int pc = 0; pc < kNumPc; pc++) {
-      m.scrubs[pc] = h.apb_read(reg::kCntScrub + 16 * uint32_t(pc));
-      m.write_backs[pc] = h.apb_read(reg::kCntScrubWb + 16 * uint32_t(pc));
+      m.scrubs[pc] = scrub_counter(h, reg::kCntScrub + 16 * uint32_t(pc));
+      m.write_backs[pc] = scrub_counter(h, reg::kCntScrubWb + 16 * uint32_t(pc));
       m.reads[pc] = scrub_.reads[pc];
       m.seen_write_backs[pc] = scrub_.write_backs[pc];
       m.ref_write_backs[pc] = ref_.scrub_write_backs(pc);
@@ -358,8 +370,8 @@ class EccTest : public CheckedTest {
     cycles(h, 200);
     expect(h, scrub_.pending.empty(), "%s: %zu scrub write-backs predicted and not seen", what, scrub_.pending.size());
     for (int pc = 0; pc < kNumPc; pc++) {
-      uint32_t scrubs = h.apb_read(reg::kCntScrub + 16 * uint32_t(pc)) - from.scrubs[pc];
-      uint32_t write_backs = h.apb_read(reg::kCntScrubWb + 16 * uint32_t(pc)) - from.write_backs[pc];
+      uint32_t scrubs = scrub_counter(h, reg::kCntScrub + 16 * uint32_t(pc)) - from.scrubs[pc];
+      uint32_t write_backs = scrub_counter(h, reg::kCntScrubWb + 16 * uint32_t(pc)) - from.write_backs[pc];
       uint64_t reads = scrub_.reads[pc] - from.reads[pc];
       uint64_t seen = scrub_.write_backs[pc] - from.seen_write_backs[pc];
       uint64_t predicted = ref_.scrub_write_backs(pc) - from.ref_write_backs[pc];
