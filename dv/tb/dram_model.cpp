@@ -476,11 +476,12 @@ void DramModel::column_command(uint64_t cycle, int phase, uint8_t code, int bank
   if (write) {
     if (open) channel.writes.push_back(pending);
   } else {
-    // Read data is taken from the array when the command issues; tWTR keeps earlier write data
-    // ahead of it. A read of a bank that is not open still returns data so the controller keeps
-    // its count of read phases.
-    pending.data = open ? peek(pc, bank, target.row, col) : Block{};
-    pending.check = open ? peek_check(pc, bank, target.row, col) : 0;
+    // Read data is taken from the array at the end of the command's cycle, once the write data of
+    // that cycle is stored, because a RD at tWTR 0 to 2 can share its cycle with the last data phase
+    // of the write before it. tWTR and tRTW keep every other write wholly before or after the RD.
+    // A read of a bank that is not open still returns data so the controller keeps its count of
+    // read phases.
+    pending.fetch = open;
     channel.reads.push_back(pending);
     if (channel.reads.size() > 64) {
       report(cycle, ck, pc, name, "outstanding reads", format("%zu reads outstanding", channel.reads.size()));
@@ -697,6 +698,17 @@ void DramModel::check_ecc_write(uint64_t cycle, const Pending& write) {
   if (difference) ecc_writes_altered_++;
 }
 
+void DramModel::fetch_read_data() {
+  for (auto& channel : channel_) {
+    for (auto& read : channel.reads) {
+      if (!read.fetch) continue;
+      read.data = peek(read.pc, read.bank, read.row, read.col);
+      read.check = peek_check(read.pc, read.bank, read.row, read.col);
+      read.fetch = false;
+    }
+  }
+}
+
 void DramModel::read_data(uint64_t cycle, DfiIn& in) {
   for (int pc = 0; pc < kNumPc; pc++) {
     Channel& channel = channel_[pc];
@@ -804,6 +816,7 @@ void DramModel::cycle(uint64_t cycle, const DfiOut& out, DfiIn& in) {
   }
 
   write_data(cycle, out);
+  fetch_read_data();
   read_data(cycle, in);
   for (int pc = 0; pc < kNumPc; pc++) {
     for (int phase = 0; phase < kNumPhases; phase++) {

@@ -146,6 +146,7 @@ class DramModel {
     uint32_t mask;                 // 1 = byte written
     uint32_t check = 0;            // check bits in ECC mode
     bool ecc = false;
+    bool fetch = false;            // read data still to be taken from the array
   };
 
   struct Channel {                 // one pseudo-channel
@@ -180,6 +181,7 @@ class DramModel {
   void close_bank(Channel& channel, int bank, int64_t point);
   void write_data(uint64_t cycle, const DfiOut& out);
   void check_ecc_write(uint64_t cycle, const Pending& write);
+  void fetch_read_data();
   void read_data(uint64_t cycle, DfiIn& in);
   bool init_command(uint64_t cycle, const DfiOut& out);
   void advance_init_table();

@@ -387,6 +387,7 @@ class DramSelfTest : public Test {
       index++;
     }
     data_path(h, timing);
+    read_at_write_end(h);
     ecc_path(h, timing);
     h.note("DRAM model self-test ran %u cases", index);
   }
@@ -528,6 +529,36 @@ class DramSelfTest : public Test {
       }
     }
     if (d.model().violations()) h.error("self-test data path flagged: %s", d.reports().front().c_str());
+  }
+
+  // With tWTR 0 a RD may sit at the CK right after the last data phase of a write, in the same
+  // cycle, and must return that write's data
+  void read_at_write_end(Harness& h) {
+    Timing timing = Timing::defaults();
+    timing.wtr_s = 0;
+    timing.wtr_l = 0;
+    DramDriver d(h.seed(), timing, false);
+    Block data;
+    for (int byte = 0; byte < kBlockBytes; byte++) data[byte] = uint8_t(0xa5 ^ (7 * byte));
+    d.row(0, kRowAct, 3, 12);
+    d.run(timing.rcd / 4 + 1);
+    d.column(0, kColWr, 3, 4);
+    d.write_data_after(timing.wl, 0, 0, data, 0xffffffffu);
+    d.run(1);
+    int64_t end = int64_t(d.cycle() - 1) * 4 + timing.wl + 2;
+    d.run(unsigned(end / 4) - unsigned(d.cycle()));
+    if (end % 4 != 2 || d.cycle() * 4 + 2 != uint64_t(end)) {
+      h.error("self-test read at write end: the RD cannot be placed in the cycle of the last data phase");
+      return;
+    }
+    d.column(2, kColRd, 3, 4);
+    Block seen{};
+    uint32_t lanes = 0;
+    bool valid = false;
+    if (!d.read_back(0, seen, lanes, valid) || seen != data) {
+      h.error("self-test read at write end: a RD in the cycle of the last write data phase missed that write");
+    }
+    if (d.model().violations()) h.error("self-test read at write end flagged: %s", d.reports().front().c_str());
   }
 
   bool done(Harness&) override { return true; }
