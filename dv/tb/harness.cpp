@@ -258,6 +258,7 @@ void Harness::drive_inputs() {
   top.init_auto_start = init_auto_start_;
   top.ecc_enable = ecc_enable_;
   top.port_urgent = port_urgent_;
+  if (!in_reset_ && init_auto_start_) init_started_ = true;
 
   for (int port = 0; port < kNumPorts; port++) {
     AxiPortIn in;
@@ -470,6 +471,10 @@ void Harness::reset(int cycles) {
   in_reset_ = true;
   release_count_ = 0;
   init_done_seen_ = false;
+  init_started_ = false;
+  timing_ = Timing::defaults();
+  refresh_ = RefreshConfig::defaults();
+  dram_->configure(timing_, refresh_, init_table_);
   ecc_en_ = ecc_enable_;
   follow_ecc_bit();
   for (auto& master : masters_) master->flush();
@@ -497,6 +502,7 @@ bool Harness::apb_write(uint32_t addr, uint32_t data) {
     ecc_en_ = data & reg::kEccCtrlEn;
     follow_ecc_bit();
   }
+  if (!apb_->slverr()) follow_register_write(addr & 0xffc, data);
   return apb_->slverr();
 }
 
@@ -527,18 +533,31 @@ void Harness::apb_write_ok(uint32_t addr, uint32_t data) {
 
 // INITIALIZATION
 
-void Harness::program_timing(const Timing& timing) {
-  timing_ = timing;
-  for (int index = 0; index < Timing::kCount; index++) {
-    apb_write_ok(reg::kTiming + 4 * uint32_t(index), timing.at(index));
+// The DRAM model checks with the set that the timing registers hold: the reset values, then every
+// write that the registers accept, cut to the field width. Writes after INIT_STARTED must be refused
+// and leave the model as it was.
+void Harness::follow_register_write(uint32_t addr, uint32_t data) {
+  if (addr == reg::kCtrl && (data & reg::kCtrlInitStart)) init_started_ = true;
+  if (addr == reg::kRefresh) {
+    refresh_.all_bank = data & 1;
+    refresh_.postpone_limit = (data >> 8) & 31;
+    refresh_.pullin_limit = (data >> 16) & 31;
+    dram_->configure(timing_, refresh_, init_table_);
   }
+  uint32_t index = (addr - reg::kTiming) / 4;
+  if (addr < reg::kTiming || index >= reg::kTimingCount || init_started_) return;
+  timing_.at(int(index)) = data & ((1u << reg::kTimingWidth[index]) - 1);
   dram_->configure(timing_, refresh_, init_table_);
 }
 
+void Harness::program_timing(const Timing& timing) {
+  for (int index = 0; index < Timing::kCount; index++) {
+    apb_write_ok(reg::kTiming + 4 * uint32_t(index), timing.at(index));
+  }
+}
+
 void Harness::program_refresh(const RefreshConfig& refresh) {
-  refresh_ = refresh;
   apb_write_ok(reg::kRefresh, reg::refresh(refresh.all_bank, refresh.postpone_limit, refresh.pullin_limit));
-  dram_->configure(timing_, refresh_, init_table_);
 }
 
 void Harness::program_init_table(const InitTable& table) {
@@ -597,20 +616,15 @@ void Harness::follow_ecc_bit() {
 
 void Harness::init() { init(timing_, refresh_); }
 
-// Registers hold their reset values here, so only what differs from them is written.
+// Only the registers that differ from what they hold are written.
 void Harness::init(const Timing& timing, const RefreshConfig& refresh) {
-  Timing defaults = Timing::defaults();
-  bool timing_changed = false;
-  for (int index = 0; index < Timing::kCount; index++) timing_changed |= timing.at(index) != defaults.at(index);
-  if (timing_changed) program_timing(timing);
-  timing_ = timing;
-
-  RefreshConfig reset_refresh;
-  if (refresh.all_bank != reset_refresh.all_bank || refresh.postpone_limit != reset_refresh.postpone_limit ||
-      refresh.pullin_limit != reset_refresh.pullin_limit) {
+  for (int index = 0; index < Timing::kCount; index++) {
+    if (timing.at(index) != timing_.at(index)) apb_write_ok(reg::kTiming + 4 * uint32_t(index), timing.at(index));
+  }
+  if (refresh.all_bank != refresh_.all_bank || refresh.postpone_limit != refresh_.postpone_limit ||
+      refresh.pullin_limit != refresh_.pullin_limit) {
     program_refresh(refresh);
   }
-  refresh_ = refresh;
 
   if (default_table()) {
     follow_ecc_bit();

@@ -90,7 +90,7 @@ class Harness {
   uint64_t reset_release_cycle() const { return first_cycle_after_reset_; }
 
   // Initialization: program the timing set and refresh rules, start init, wait for INIT_DONE.
-  // The DRAM model checks against exactly what was programmed here.
+  // The DRAM model checks against the set the registers hold, as reset and written over APB.
   void init();
   void init(const Timing& timing, const RefreshConfig& refresh);
   void program_timing(const Timing& timing);
@@ -149,6 +149,7 @@ class Harness {
  private:
   bool default_table() const;
   void follow_ecc_bit();
+  void follow_register_write(uint32_t addr, uint32_t data);
   void drive_reset_inputs();
   void drive_inputs();
   void check_reset_outputs();
@@ -183,6 +184,7 @@ class Harness {
   bool rst_n_ = false;
   unsigned release_count_ = 0;
   bool init_done_seen_ = false;
+  bool init_started_ = false;     // CTRL.INIT_START accepted or init_auto_start seen since reset
   unsigned port_urgent_ = 0;
   bool init_auto_start_ = false;
   bool ecc_enable_ = false;
