@@ -450,6 +450,39 @@ do not exist yet, so only the model runs cover these findings today.
      - A completion takes no data-bus slot and needs no batch, so it goes in either direction.
      - ``ecc_scrub_ue_read_waits`` (not yet built), ``rmw_complete_dir`` (``make model``)
 
+Code review findings
+--------------------
+
+These findings come from reviews of the RTL and the testbench against the specification, after the
+plan was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Programmed timing sets did not run at the top level. Every top-level test used the default
+       set (one used RL 63), so the command delays for WL 4 to 7 CK and WL 2 or 3 CK ran only in a
+       scheduler unit testbench. The DRAM model checked against the harness's own copy of the set
+       rather than what the registers accepted, and the timing lock was tested only after
+       INIT_DONE. Once such sets ran, the DRAM model itself failed. With tWTR at 0 to 2 CK a RD can
+       share a cycle with the last data phase of the write before it, and the model read the array
+       before it stored that write. The read then returned stale data (RL 2, WL 8, tWTR 0).
+     - Timing violations or lost writes unnoticed at other sets, and a false data failure
+     - The harness follows every timing write that the registers accept before initialization
+       starts, and returns to the default set at reset. The DRAM model takes read data at the end
+       of the command's cycle. The new tests draw legal sets from the supported ranges, run each
+       command delay class with every WR's data and mask checked against its beat, and write
+       every timing register during initialization. They found no RTL failure.
+     - ``timing_set_random`` (seeds 1 to 3 in ``make test``, 4 to 16 in ``make regress``),
+       ``timing_wl_long``, ``timing_wl_mid``, ``timing_wl_short``, ``timing_lock_window``,
+       ``dram_selftest``
+
 Test plan
 ---------
 
@@ -510,6 +543,16 @@ Every test checks data and response order, every DRAM rule and the refresh debt.
 - ``init_custom_table``: a programmed init table, auto start and register start.
 - ``reg_access``: reset values, read-only and unmapped addresses, value rules with PSLVERR.
 - ``reg_lock_after_init``: timing, map and init writes after init start give PSLVERR and keep values.
+- ``timing_lock_window``: every timing register written in the access right after INIT_START (and
+  after ``init_auto_start``), after INIT_DONE and around a self-refresh, each write refused with its
+  value kept, then traffic checked against the programmed set.
+- ``timing_set_random``: a legal timing set drawn per seed, with short and long latencies, tRTW on
+  its floor, tCCD_L equal to tCCD_S or at 255, tight and loose activate spacing, and every other
+  parameter at either end of its range. Mixed traffic runs with POLICY rewritten under it, a
+  power-down and a self-refresh.
+- ``timing_wl_long``, ``timing_wl_mid``, ``timing_wl_short``: two sets at each command delay
+  class, with tRTW on its floor and tWTR 0, and RL 2 with PHY delay 0 in the short class. Every
+  WR's data and mask is checked against its AXI beat.
 - ``counters``: every counter against events counted by the harness, clear and freeze.
 - ``reset_mid_traffic``: reset in mid-traffic, then an APB access and AXI requests in the first cycle
   after reset.
