@@ -478,10 +478,20 @@ plan was fixed.
        starts, and returns to the default set at reset. The DRAM model takes read data at the end
        of the command's cycle. The new tests draw legal sets from the supported ranges, run each
        command delay class with every WR's data and mask checked against its beat, and write
-       every timing register during initialization. They found no RTL failure.
+       every timing register during initialization. They found V2.
      - ``timing_set_random`` (seeds 1 to 3 in ``make test``, 4 to 16 in ``make regress``),
        ``timing_wl_long``, ``timing_wl_mid``, ``timing_wl_short``, ``timing_lock_window``,
        ``dram_selftest``
+   * - V2
+     - RL 2 with PHY delay 0 at WL 8 or WL 4. The read data of a RD reaches the read return before
+       the read does, and ``sbm_read_return_pc_chk`` fires ``a_dram_data_with_tag`` at the first
+       read. At WL 8 (command delay 2) RL + D of 7 CK or less fails and 8 CK passes. At WL 4
+       (command delay 3) D 0 fails and D 2 passes. At WL 2 (command delay 4) RL 2 with D 0 passes.
+       The specification supports RL 2 to 63 and any D from 0.
+     - Read data lost or misplaced at short RL
+     - Not fixed. The read return must accept data RL + D after the RD at every command delay, or
+       the specification must bound RL + D from below for each class.
+     - ``timing_wl_long``, ``timing_wl_mid`` (third set, listed as known issues)
 
 Test plan
 ---------
@@ -550,9 +560,9 @@ Every test checks data and response order, every DRAM rule and the refresh debt.
   its floor, tCCD_L equal to tCCD_S or at 255, tight and loose activate spacing, and every other
   parameter at either end of its range. Mixed traffic runs with POLICY rewritten under it, a
   power-down and a self-refresh.
-- ``timing_wl_long``, ``timing_wl_mid``, ``timing_wl_short``: two sets at each command delay
-  class, with tRTW on its floor and tWTR 0, and RL 2 with PHY delay 0 in the short class. Every
-  WR's data and mask is checked against its AXI beat.
+- ``timing_wl_long``, ``timing_wl_mid``, ``timing_wl_short``: three sets at each command delay
+  class (the highest WL, the lowest WL, and the lowest WL with RL 2 and PHY delay 0), with tRTW on
+  its floor and tWTR 0. Every WR's data and mask is checked against its AXI beat.
 - ``counters``: every counter against events counted by the harness, clear and freeze.
 - ``reset_mid_traffic``: reset in mid-traffic, then an APB access and AXI requests in the first cycle
   after reset.

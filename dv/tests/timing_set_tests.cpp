@@ -541,21 +541,23 @@ class TimingSetRandom : public TimingSetTest {
 SBM_REGISTER_TEST("timing_set_random", TimingSetRandom);
 
 // COMMAND DELAY CLASSES
-// Two sets per class, at the lowest and the highest WL of the class, each with tRTW on its floor
-// and tWTR at 0 so write and read data may follow each other as closely as the pins allow. The
-// short class also has RL at its low end with D = 0, and its first set puts every other parameter
-// near its minimum with tREFI at 1,024. Traffic per set: 256-byte write bursts with every kind of
-// strobe on all ports, then reads and writes alternating on a few pages, then every written block
-// read back. Every WR's data and mask is checked against its beat, and its data phases against WL.
+// Three sets per class: the highest WL of the class with a long RL, then the lowest WL with a middle
+// RL, then the lowest WL with RL 2 and PHY delay 0, the earliest that read data can come back. Each
+// set has tRTW on its floor and tWTR at 0, so write and read data may follow each other as closely
+// as the pins allow. The short class puts every other parameter near its minimum with tREFI at 1,024
+// in its last two sets. Traffic per set: 256-byte write bursts with every kind of strobe on all
+// ports, then reads and writes alternating on a few pages, then every written block read back. Every
+// WR's data and mask is checked against its beat, and its data phases against WL.
 template <WlClass kKind>
 class TimingWl : public TimingSetTest {
   void run(Harness& h) override {
-    read_delay_ = kKind == kWlShort ? 0 : -1;
-    for (int index = 0; index < 2; index++) {
+    for (int index = 0; index < 3; index++) {
       if (index > 0) h.reset();
-      if (read_delay_ >= 0) h.dram().set_read_delay(read_delay_);
+      read_delay_ = index == 2 ? 0 : -1;
+      h.dram().set_read_delay(read_delay_);
       Timing set = directed_set(index);
       program(h, set, false);
+      h.note("PHY delay D = %d CK", h.dram().read_delay());
       expect(h, wl_class(set.wl) == kKind, "set %d has WL %u outside its class", index, set.wl);
       traffic_.clear_sources();
       Draw d(h.seed() * 31 + uint64_t(index));
@@ -572,27 +574,18 @@ class TimingWl : public TimingSetTest {
   }
 
   Timing directed_set(int index) {
+    const unsigned high_wl[3] = {31, 7, 3};
+    const unsigned low_wl[3] = {8, 4, 2};
+    const unsigned rl[3][2] = {{63, 10}, {24, 6}, {5, 4}};
     Timing t = Timing::defaults();
-    switch (kKind) {
-      case kWlLong:
-        t.wl = index ? 31 : 8;
-        t.rl = index ? 63 : 2;
-        break;
-      case kWlMid:
-        t.wl = index ? 7 : 4;
-        t.rl = index ? 24 : 2;
-        break;
-      case kWlShort:
-        t.wl = index ? 3 : 2;
-        t.rl = index ? 5 : 2;
-        break;
-    }
+    t.wl = index ? low_wl[kKind] : high_wl[kKind];
+    t.rl = index == 2 ? 2 : rl[kKind][index];
     t.rtw = rtw_floor(t);
     t.wtr_s = 0;
     t.wtr_l = 0;
     t.ccd_s = 2;
-    t.ccd_l = index ? 4 : 2;
-    if (kKind == kWlShort && index == 0) {
+    t.ccd_l = index ? 2 : 4;
+    if (kKind == kWlShort && index > 0) {
       t.rcd = 3;
       t.rp = 3;
       t.ras = 8;
@@ -689,7 +682,9 @@ class TimingLockWindow : public TimingSetTest {
       }
       Timing set = draw.draw(WlClass(d.below(3)), false);
       timing_ = set;
-      h.program_init_table(init_table_for(set));
+      InitTable table = init_table_for(set);
+      table[0].wait_ck = 4000;   // keeps initialization running through the writes below
+      h.program_init_table(table);
       h.program_timing(set);
       h.note("timing set: %s", timing_text(set).c_str());
 
