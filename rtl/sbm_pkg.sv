@@ -195,6 +195,9 @@ package sbm_pkg;
     col_t col;
     logic [RBUF_SLOT_W-1:0] slot;  // reads: return-buffer slot
     logic [WBUF_SLOT_W-1:0] wbuf_slot;  // writes: data slot; forwarded reads: source slot
+    logic rmw;  // reads: RMW read; writes: holds an RMW buffer entry
+    logic scrub;  // scrub write or its RMW read
+    logic [RMW_IDX_W-1:0] rmw_entry;
   } q_issue_t;
 
   // Read-after-write lookup of a read insert lane against the unissued writes
@@ -204,6 +207,19 @@ package sbm_pkg;
     logic [QIDX_W-1:0] tag;  // payload pointer of the youngest match
     logic [WBUF_SLOT_W-1:0] wbuf_slot;  // its write-buffer slot
   } raw_resp_t;
+
+  // RMW read of a partial or scrub write, entering the read queue in the cycle after its write.
+  // Its lookup was made against the writes older than its own, in its write's insert cycle.
+  typedef struct packed {
+    logic valid;
+    logic scrub;
+    logic [RMW_IDX_W-1:0] entry;
+    logic [PORT_W-1:0] port;
+    bank_t bank;
+    row_t row;
+    col_t col;
+    raw_resp_t raw;  // wbuf_slot one cycle after the rest
+  } rmw_insert_t;
 
   // Write picked for issue, broadcast to waiting reads
   typedef struct packed {

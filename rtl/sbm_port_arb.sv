@@ -15,13 +15,19 @@ module sbm_port_arb
     input  logic          [   NUM_PORTS-1:0][PAYLOAD_W-1:0] req_payload,
     input  logic          [   NUM_PORTS-1:0][AXI_QOS_W-1:0] req_qos,
     input  logic          [   NUM_PORTS-1:0]                req_urgent,
+    input  logic          [   NUM_PORTS-1:0]                req_rmw,           // needs an RMW entry
     output logic          [   NUM_PORTS-1:0]                arb_grant,
+    input  scrub_req_t                                      scrub_req,
+    output logic                                            arb_scrub_grant,
+    input  logic          [             1:0]                arb_lanes_taken,   // by RMW reads
+    output logic                                            arb_rmw_wait,
     /* verilator lint_off UNUSEDSIGNAL */  // a read arbiter ignores the write fields
     input  queue_credit_t                                   queue_credit,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          [INSERT_LANES-1:0]                arb_lane_valid,
     output logic          [INSERT_LANES-1:0][   PORT_W-1:0] arb_lane_port,
-    output logic          [INSERT_LANES-1:0][PAYLOAD_W-1:0] arb_lane_payload
+    output logic          [INSERT_LANES-1:0][PAYLOAD_W-1:0] arb_lane_payload,
+    output logic          [INSERT_LANES-1:0]                arb_lane_scrub
 );
 
   // A requesting port that loses AGE_LIMIT granting cycles is promoted above
@@ -57,12 +63,42 @@ module sbm_port_arb
   logic reload;
 
   // GRANT BUDGET
+  // With ECC on, a read arbiter keeps RMW_ENTRIES read-queue entries for RMW reads, and leaves
+  // the insert lanes that the RMW reads take in the next cycle. A write that needs an RMW entry
+  // competes only while one is free.
+  localparam logic [CREDIT_W-1:0] RMW_RESERVE = CREDIT_W'(RMW_ENTRIES);
+
+  logic [CREDIT_W-1:0] reserve;
+  logic [CREDIT_W-1:0] entries_avail;
+  logic [NUM_PORTS-1:0] req_ok;
+  logic rmw_ok1;
+  logic rmw_ok2;
+  logic [RMW_IDX_W:0] rmw_credit_left;
+
+  assign reserve       = (!IS_WRITE && cfg.ecc_enable) ? RMW_RESERVE : '0;
+  assign entries_avail = entries_q - CREDIT_W'(arb_lanes_taken);
+
+  logic [1:0] room;  // grants that the reserve, the RMW lanes and an aged scrub leave
+  logic scrub_aged;
+
+  always_comb begin
+    if (entries_avail >= reserve + CREDIT_W'(2) && arb_lanes_taken == 2'd0) room = 2'd2;
+    else if (entries_avail > reserve && arb_lanes_taken != 2'd2) room = 2'd1;
+    else room = 2'd0;
+    if (scrub_aged && room != 2'd0) room = room - 2'd1;
+  end
+
   always_comb begin
     max_grants = 2'd0;
     if (!arb_hold) begin
       if ((entries_q >= CREDIT_W'(2)) && even_ok && odd_ok) max_grants = 2'd2;
       else if ((entries_q != '0) && (even_ok || odd_ok)) max_grants = 2'd1;
     end
+    if (max_grants > room) max_grants = room;
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req_ok
+    assign req_ok[p] = req_valid[p] && (!req_rmw[p] || (scrub_aged ? rmw_ok2 : rmw_ok1));
   end
 
   // RANKING
@@ -75,7 +111,7 @@ module sbm_port_arb
     for (int p = 0; p < NUM_PORTS; p++) begin
       rank[p] = '0;
       for (int q = 0; q < NUM_PORTS; q++) begin
-        if ((q != p) && req_valid[q] &&
+        if ((q != p) && req_ok[q] &&
             ((level[q] > level[p]) || ((level[q] == level[p]) && (distance[q] < distance[p])))) begin
           rank[p] = rank[p] + 1'b1;
         end
@@ -89,8 +125,12 @@ module sbm_port_arb
     first_port   = '0;
     second_port  = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      first_win[p]  = req_valid[p] && (rank[p] == '0) && (max_grants != 2'd0);
-      second_win[p] = req_valid[p] && (rank[p] == (PORT_W + 1)'(1)) && (max_grants == 2'd2);
+      first_win[p]  = req_ok[p] && (rank[p] == '0) && (max_grants != 2'd0);
+      second_win[p] = req_ok[p] && (rank[p] == (PORT_W + 1)'(1)) && (max_grants == 2'd2);
+    end
+    // Two writes that need RMW entries go together only with two free entries.
+    if (!rmw_ok2 && (|(first_win & req_rmw)) && (|(second_win & req_rmw))) second_win = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
       if (first_win[p]) begin
         first_valid = 1'b1;
         first_port  = PORT_W'(p);
@@ -109,22 +149,52 @@ module sbm_port_arb
   // A single write goes to lane 1 when only odd slots are left
   assign first_lane  = IS_WRITE && !second_valid && !even_ok;
 
+  // SCRUB
+  // A scrub is the lowest requester of a write arbiter. It takes a lane that no port was granted,
+  // a queue entry and an RMW entry, and no write-buffer slot.
+  logic [1:0] port_rmw_grants;
+  logic scrub_grant;
+  logic scrub_lane;
+  /* verilator lint_off UNUSEDSIGNAL */  // a narrow payload takes the low bits only
+  wr_access_t scrub_access;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign port_rmw_grants = 2'(|(first_win & req_rmw)) + 2'(|(second_win & req_rmw));
+  assign scrub_grant = IS_WRITE && cfg.ecc_enable && scrub_req.valid && !arb_hold &&
+      grant_count != 2'd2 && entries_q > CREDIT_W'(grant_count) &&
+      rmw_credit_left > (RMW_IDX_W + 1)'(port_rmw_grants);
+  assign scrub_lane = first_valid && !first_lane;
+  assign arb_scrub_grant = scrub_grant;
+
+  always_comb begin
+    scrub_access           = '0;
+    scrub_access.addr.bank = scrub_req.bank;
+    scrub_access.addr.row  = scrub_req.row;
+    scrub_access.addr.col  = scrub_req.col;
+  end
+
   // INSERT LANES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_lane_valid <= '0;
       arb_lane_port  <= '0;
+      arb_lane_scrub <= '0;
     end else begin
-      arb_lane_valid[0] <= first_valid && !first_lane;
-      arb_lane_valid[1] <= second_valid || (first_valid && first_lane);
+      arb_lane_valid[0] <= (first_valid && !first_lane) || (scrub_grant && !scrub_lane);
+      arb_lane_valid[1] <= second_valid || (first_valid && first_lane) ||
+          (scrub_grant && scrub_lane);
+      arb_lane_scrub[0] <= scrub_grant && !scrub_lane;
+      arb_lane_scrub[1] <= scrub_grant && scrub_lane;
       if (first_valid) arb_lane_port[first_lane] <= first_port;
       if (second_valid) arb_lane_port[1] <= second_port;
+      if (scrub_grant) arb_lane_port[scrub_lane] <= '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (first_valid) arb_lane_payload[first_lane] <= req_payload[first_port];
     if (second_valid) arb_lane_payload[1] <= req_payload[second_port];
+    if (scrub_grant) arb_lane_payload[scrub_lane] <= PAYLOAD_W'(scrub_access);
   end
 
   // QUEUE ENTRY CREDITS
@@ -134,8 +204,47 @@ module sbm_port_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) entries_q <= ENTRY_CREDITS;
-    else entries_q <= entries_q - CREDIT_W'(grant_count) + CREDIT_W'(entries_returned);
+    else
+      entries_q <= entries_q - CREDIT_W'(grant_count) - CREDIT_W'(scrub_grant)
+        - CREDIT_W'(arb_lanes_taken) + CREDIT_W'(entries_returned);
   end
+
+  // A scrub that has lost to the ports in AGE_LIMIT cycles takes the place of a port grant, so
+  // that writes on both lanes in every cycle cannot hold it off.
+  logic [AGE_W-1:0] scrub_wait_q;
+
+  assign scrub_aged = IS_WRITE && cfg.ecc_enable && scrub_req.valid && rmw_ok1 &&
+      scrub_wait_q >= AGE_W'(AGE_LIMIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wait_q <= '0;
+    end else if (!scrub_req.valid || scrub_grant) begin
+      scrub_wait_q <= '0;
+    end else if (any_grant && scrub_wait_q < AGE_W'(AGE_LIMIT)) begin
+      scrub_wait_q <= scrub_wait_q + 1'b1;
+    end
+  end
+
+  // RMW ENTRY CREDITS
+  logic arb_rmw_wait_q;
+
+  assign rmw_ok1 = rmw_credit_left != '0;
+  assign rmw_ok2 = rmw_credit_left > (RMW_IDX_W + 1)'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_credit_left <= (RMW_IDX_W + 1)'(RMW_ENTRIES);
+      arb_rmw_wait_q  <= 1'b0;
+    end else begin
+      rmw_credit_left <= rmw_credit_left - (RMW_IDX_W + 1)'(port_rmw_grants)
+          - (RMW_IDX_W + 1)'(scrub_grant) + (RMW_IDX_W + 1)'(queue_credit.rmw_entries);
+      arb_rmw_wait_q <= IS_WRITE && !rmw_ok1 && ((|(req_valid & req_rmw)) ||
+          (cfg.ecc_enable && scrub_req.valid));
+    end
+  end
+
+  assign arb_rmw_wait = arb_rmw_wait_q;
 
   // WRITE BUFFER CREDITS
   if (IS_WRITE) begin : g_parity

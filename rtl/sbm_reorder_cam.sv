@@ -7,6 +7,8 @@ module sbm_reorder_cam
     parameter bit RAW_WAIT = 1'b0,  // entries can wait on a write tag
     parameter bit TRACK_STALE = 1'b0,  // entries carry a stale flag set by stale_set
     parameter bit AUX0_BLOCKS_HIT = 1'b0,  // aux bit 0 keeps the hit bit clear
+    parameter bit HOLD_KEYS = 1'b0,  // entries can be held until their key is released
+    parameter int unsigned KEY_W = 1,
     localparam int unsigned IDX_W = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -24,6 +26,9 @@ module sbm_reorder_cam
     input  logic  [INSERT_LANES-1:0][QIDX_W-1:0] push_wait_tag,
     input  logic  [INSERT_LANES-1:0]             push_stale,
     input  logic  [INSERT_LANES-1:0][ AUX_W-1:0] push_aux,
+    input  logic  [INSERT_LANES-1:0]             push_hold,
+    input  logic  [INSERT_LANES-1:0]             push_done,
+    input  logic  [INSERT_LANES-1:0][ KEY_W-1:0] push_key,
     output logic  [INSERT_LANES-1:0][ IDX_W-1:0] cam_push_ptr,
 
     // FIELD UPDATES, BY POSITION IN THIS CYCLE'S VIEW
@@ -33,12 +38,18 @@ module sbm_reorder_cam
     input wr_tag_t     [  COL_SLOTS-1:0] wr_tag,
     input q_pick_t     [  COL_SLOTS-1:0] pick,        // issue registers, by payload pointer
 
+    // KEY RELEASES, EACH CLEARING THE HOLD OF THE ENTRY WITH THE KEY
+    input logic [COL_SLOTS-1:0]            release_valid,
+    input logic [COL_SLOTS-1:0][KEY_W-1:0] release_key,
+    input logic [COL_SLOTS-1:0]            release_undone, // the released entry is to issue
+
     // ENTRY STATE
     output q_view_t [  DEPTH-1:0]            cam_view,
     output logic    [  DEPTH-1:0]            cam_issued,
     output logic    [  DEPTH-1:0]            cam_stale,
     output logic    [  DEPTH-1:0][IDX_W-1:0] cam_ptr,
     output logic    [  DEPTH-1:0][AUX_W-1:0] cam_aux,
+    output logic    [  DEPTH-1:0]            cam_done,    // leaves without a command once ready
     output logic    [COUNT_W-1:0]            cam_count,
 
     output logic [1:0] cam_pop_count
@@ -52,6 +63,7 @@ module sbm_reorder_cam
     logic [IDX_W-1:0]  ptr;
     logic [AUX_W-1:0]  aux;
     logic [QIDX_W-1:0] wait_tag;
+    logic [KEY_W-1:0]  key;
   } entry_data_t;
 
   localparam int unsigned DATA_W = $bits(entry_data_t);
@@ -63,6 +75,9 @@ module sbm_reorder_cam
   logic        [    DEPTH-1:0]               hit_q;
   logic        [    DEPTH-1:0]               wait_q;
   logic        [    DEPTH-1:0]               stale_q;
+  logic        [    DEPTH-1:0]               hold_q;
+  logic        [    DEPTH-1:0]               done_q;
+  logic        [    DEPTH-1:0]               done_ready_q;
   logic        [    DEPTH-1:0][BYPASS_W-1:0] bypass_q;
   logic        [COL_SLOTS-1:0][   DEPTH-1:0] issued_by_q;  // issued mark, one vector per pick slot
   logic        [    DEPTH-1:0]               free_q;  // payload pointers not in use
@@ -211,7 +226,8 @@ module sbm_reorder_cam
             col: push_col[l],
             ptr: cam_push_ptr[l],
             aux: push_aux[l],
-            wait_tag: push_wait_tag[l]
+            wait_tag: push_wait_tag[l],
+            key: push_key[l]
         };
   end
 
@@ -247,20 +263,42 @@ module sbm_reorder_cam
     return released;
   endfunction
 
+  function automatic logic [1:0] key_effect(
+      input logic [COL_SLOTS-1:0] valid, input logic [COL_SLOTS-1:0][KEY_W-1:0] keys,
+      input logic [COL_SLOTS-1:0] undone, input logic [KEY_W-1:0] key);
+    logic released;
+    logic to_issue;
+    released = 1'b0;
+    to_issue = 1'b0;
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      if (valid[k] && keys[k] == key) begin
+        released = 1'b1;
+        to_issue = to_issue | undone[k];
+      end
+    end
+    return {to_issue, released};
+  endfunction
+
   logic [       DEPTH-1:0]               hit_upd;
   logic [       DEPTH-1:0]               wait_upd;
+  logic [       DEPTH-1:0]               hold_upd;
+  logic [       DEPTH-1:0]               done_upd;
   logic [       DEPTH-1:0][BYPASS_W-1:0] bypass_upd;
   logic [INSERT_LANES-1:0]               push_hit_upd;
   logic [INSERT_LANES-1:0]               push_wait_upd;
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_update
     logic [1:0] effect;
+    logic [1:0] release_effect;
     logic       hit_blocked;
 
     assign effect = hit_effect(hit_update, data_q[i].bank, data_q[i].row);
     assign hit_blocked = AUX0_BLOCKS_HIT & data_q[i].aux[0];
     assign hit_upd[i] = ~hit_blocked & (effect[1] | (hit_q[i] & ~effect[0]));
     assign wait_upd[i] = wait_q[i] & ~tag_released(wr_tag, data_q[i].wait_tag);
+    assign release_effect = key_effect(release_valid, release_key, release_undone, data_q[i].key);
+    assign hold_upd[i] = hold_q[i] & ~release_effect[0];
+    assign done_upd[i] = done_q[i] & ~(hold_q[i] & release_effect[1]);
     assign bypass_upd[i] = (bypass_inc[i] && bypass_q[i] != '1) ? bypass_q[i] + BYPASS_W'(1)
                                                                  : bypass_q[i];
   end
@@ -282,6 +320,8 @@ module sbm_reorder_cam
   logic        [DEPTH+1:0]               hit_ext;
   logic        [DEPTH+1:0]               wait_ext;
   logic        [DEPTH+1:0]               stale_ext;
+  logic        [DEPTH+1:0]               hold_ext;
+  logic        [DEPTH+1:0]               done_ext;
   logic        [DEPTH+1:0]               stale_set_ext;
   logic        [DEPTH+1:0][BYPASS_W-1:0] bypass_ext;
 
@@ -290,6 +330,8 @@ module sbm_reorder_cam
   assign hit_ext       = {2'b00, hit_upd};
   assign wait_ext      = {2'b00, wait_upd};
   assign stale_ext     = {2'b00, stale_q};
+  assign hold_ext      = {2'b00, hold_upd};
+  assign done_ext      = {2'b00, done_upd};
   assign stale_set_ext = {2'b00, stale_set};
   assign bypass_ext    = {{2{BYPASS_W'(0)}}, bypass_upd};
 
@@ -300,6 +342,9 @@ module sbm_reorder_cam
   logic        [    DEPTH-1:0]               hit_next;
   logic        [    DEPTH-1:0]               wait_next;
   logic        [    DEPTH-1:0]               stale_next;
+  logic        [    DEPTH-1:0]               hold_next;
+  logic        [    DEPTH-1:0]               done_next;
+  logic        [    DEPTH-1:0]               done_ready_next;
   logic        [    DEPTH-1:0][BYPASS_W-1:0] bypass_next;
   logic        [COL_SLOTS-1:0][   DEPTH-1:0] issued_by_next;
 
@@ -310,6 +355,8 @@ module sbm_reorder_cam
     logic                        wait_mux;
     logic                        stale_mux;
     logic                        stale_set_mux;
+    logic                        hold_mux;
+    logic                        done_mux;
     logic        [ BYPASS_W-1:0] bypass_mux;
     logic        [COL_SLOTS-1:0] picked_mux;
     logic                        pushed;
@@ -328,6 +375,8 @@ module sbm_reorder_cam
       hit_mux       = (push_here0[i] & push_hit_upd[0]) | (push_here1[i] & push_hit_upd[1]);
       wait_mux      = (push_here0[i] & push_wait_upd[0]) | (push_here1[i] & push_wait_upd[1]);
       stale_mux     = (push_here0[i] & push_stale[0]) | (push_here1[i] & push_stale[1]);
+      hold_mux      = (push_here0[i] & push_hold[0]) | (push_here1[i] & push_hold[1]);
+      done_mux      = (push_here0[i] & push_done[0]) | (push_here1[i] & push_done[1]);
       stale_set_mux = 1'b0;
       bypass_mux    = '0;
       picked_mux    = '0;
@@ -339,6 +388,8 @@ module sbm_reorder_cam
             wait_mux      = wait_ext[i];
             stale_mux     = stale_ext[i];
             stale_set_mux = stale_set_ext[i];
+            hold_mux      = hold_ext[i];
+            done_mux      = done_ext[i];
             bypass_mux    = bypass_ext[i];
             picked_mux    = {picked_by[1][i], picked_by[0][i]};
           end
@@ -348,6 +399,8 @@ module sbm_reorder_cam
             wait_mux      = wait_ext[i+1];
             stale_mux     = stale_ext[i+1];
             stale_set_mux = stale_set_ext[i+1];
+            hold_mux      = hold_ext[i+1];
+            done_mux      = done_ext[i+1];
             bypass_mux    = bypass_ext[i+1];
             picked_mux    = {picked_by[1][i+1], picked_by[0][i+1]};
           end
@@ -357,6 +410,8 @@ module sbm_reorder_cam
             wait_mux      = wait_ext[i+2];
             stale_mux     = stale_ext[i+2];
             stale_set_mux = stale_set_ext[i+2];
+            hold_mux      = hold_ext[i+2];
+            done_mux      = done_ext[i+2];
             bypass_mux    = bypass_ext[i+2];
             picked_mux    = {picked_by[1][i+2], picked_by[0][i+2]};
           end
@@ -370,32 +425,43 @@ module sbm_reorder_cam
     assign hit_next[i] = valid_mux & hit_mux;
     assign wait_next[i] = RAW_WAIT & valid_mux & wait_mux;
     assign stale_next[i] = TRACK_STALE & valid_mux & (stale_mux | stale_set_mux);
+    assign hold_next[i] = HOLD_KEYS & valid_mux & hold_mux;
+    assign done_next[i] = HOLD_KEYS & valid_mux & done_mux;
     assign bypass_next[i] = bypass_mux;
     assign issued_by_next[0][i] = valid_mux & picked_mux[0];
     assign issued_by_next[1][i] = valid_mux & picked_mux[1];
-    assign ready_next[i] = valid_mux & ~picked_mux[0] & ~picked_mux[1] & ~wait_next[i];
+    assign ready_next[i] = valid_mux & ~picked_mux[0] & ~picked_mux[1] & ~wait_next[i] &
+        ~hold_next[i] & ~done_next[i];
+    assign done_ready_next[i] = valid_mux & ~picked_mux[0] & ~picked_mux[1] & ~wait_next[i] &
+        ~hold_next[i] & done_next[i];
   end
 
   // ENTRY FLOPS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q     <= '0;
-      ready_q     <= '0;
-      hit_q       <= '0;
-      wait_q      <= '0;
-      stale_q     <= '0;
-      bypass_q    <= '0;
-      issued_by_q <= '0;
-      count_q     <= '0;
+      valid_q      <= '0;
+      ready_q      <= '0;
+      hit_q        <= '0;
+      wait_q       <= '0;
+      stale_q      <= '0;
+      hold_q       <= '0;
+      done_q       <= '0;
+      done_ready_q <= '0;
+      bypass_q     <= '0;
+      issued_by_q  <= '0;
+      count_q      <= '0;
     end else begin
-      valid_q     <= valid_next;
-      ready_q     <= ready_next;
-      hit_q       <= hit_next;
-      wait_q      <= wait_next;
-      stale_q     <= stale_next;
-      bypass_q    <= bypass_next;
-      issued_by_q <= issued_by_next;
-      count_q     <= count_q - COUNT_W'(cam_pop_count) + COUNT_W'(push_count);
+      valid_q      <= valid_next;
+      ready_q      <= ready_next;
+      hit_q        <= hit_next;
+      wait_q       <= wait_next;
+      stale_q      <= stale_next;
+      hold_q       <= hold_next;
+      done_q       <= done_next;
+      done_ready_q <= done_ready_next;
+      bypass_q     <= bypass_next;
+      issued_by_q  <= issued_by_next;
+      count_q      <= count_q - COUNT_W'(cam_pop_count) + COUNT_W'(push_count);
     end
   end
 
@@ -426,6 +492,7 @@ module sbm_reorder_cam
 
   assign cam_issued = issued;
   assign cam_stale  = stale_q;
+  assign cam_done   = done_ready_q;
   assign cam_count  = count_q;
 
 endmodule

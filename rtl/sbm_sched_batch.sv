@@ -16,6 +16,8 @@ module sbm_sched_batch
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [       DEPTH-1:0] rq_taken,     // issue registers
     input  logic       [    QCOUNT_W-1:0] rq_count,
+    input  logic       [       DEPTH-1:0] wr_issuable,  // ready writes not in the issue registers
+    input  logic                          rmw_wait,     // a write or scrub waits for an RMW entry
     input  logic                          hold,
     input  logic       [             1:0] pick_count,
     output logic                          dir_write,
@@ -30,7 +32,8 @@ module sbm_sched_batch
   typedef enum logic [1:0] {
     BATCH_WATERMARK = 2'd0,
     BATCH_RAW       = 2'd1,
-    BATCH_IDLE      = 2'd2
+    BATCH_IDLE      = 2'd2,
+    BATCH_RMW       = 2'd3
   } batch_kind_e;
 
   typedef logic [COUNT_W-1:0] count_t;
@@ -40,18 +43,41 @@ module sbm_sched_batch
   endfunction
 
   // ISSUE REGISTERS
+  // A completion leaves the write queue like a write but is no column of the batch.
   logic [COL_SLOTS-1:0] issue_read;
   logic [COL_SLOTS-1:0] issue_write;
+  logic [COL_SLOTS-1:0] issue_column_write;
   logic [          1:0] issue_reads;
   logic [          1:0] issue_writes;
+  logic [          1:0] issue_column_writes;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_issue
-    assign issue_read[s]  = col_issue_q[s].valid && !col_issue_q[s].write;
+    assign issue_read[s] = col_issue_q[s].valid && !col_issue_q[s].write;
     assign issue_write[s] = col_issue_q[s].valid && col_issue_q[s].write;
+    assign issue_column_write[s] = issue_write[s] && !col_issue_q[s].fwd;
   end
 
-  assign issue_reads  = count2(issue_read);
-  assign issue_writes = count2(issue_write);
+  assign issue_reads         = count2(issue_read);
+  assign issue_writes        = count2(issue_write);
+  assign issue_column_writes = count2(issue_column_write);
+
+  // ISSUABLE WRITES
+  // With ECC on a write may wait for its old data or an older write to its block, so a write
+  // batch needs a write that can issue. The count saturates at three, enough for two picks.
+  logic [1:0] issuable_count;
+
+  always_comb begin
+    logic [DEPTH-1:0][1:0] level;
+    for (int i = 0; i < DEPTH; i++) level[i] = {1'b0, wr_issuable[i]};
+    for (int width = DEPTH; width > 1; width = width / 2) begin
+      for (int j = 0; j < width / 2; j++) begin
+        logic [2:0] sum;
+        sum = {1'b0, level[2*j]} + {1'b0, level[2*j+1]};
+        level[j] = sum[2] ? 2'd3 : sum[1:0];
+      end
+    end
+    issuable_count = level[0];
+  end
 
   // BATCH STATE
   // A read counts as eligible for batching when it is queued, unissued and not waiting on a
@@ -90,7 +116,7 @@ module sbm_sched_batch
   assign rd_queued    = rq_count != '0;
   assign dir_write    = dir_write_q;
   assign reads_done   = count_t'(rd_batch_q) + count_t'(issue_reads);
-  assign writes_done  = count_t'(wr_batch_q) + count_t'(issue_writes);
+  assign writes_done  = count_t'(wr_batch_q) + count_t'(issue_column_writes);
   assign writes_left  = count_t'(pending_wr_q) - count_t'(issue_writes);
 
   // BATCH END, AFTER K COLUMNS OF THIS SEARCH
@@ -100,6 +126,14 @@ module sbm_sched_batch
   logic        [2:0] batch_end;
   batch_kind_e [2:0] next_kind;
 
+  // With ECC off every queued write waits at most for an older write to its block, so the oldest
+  // is always issuable and the issuable terms below leave the batches as they were.
+  logic              ecc;
+  logic              any_issuable;
+
+  assign ecc          = cfg.ecc_enable;
+  assign any_issuable = !ecc || issuable_count != 2'd0;
+
   always_comb begin
     for (int k = 0; k < 3; k++) begin
       count_t reads;
@@ -107,16 +141,21 @@ module sbm_sched_batch
       logic   read_guard;
       logic   watermark;
       logic   idle;
+      logic   rmw;
+      logic   issuable_left;
       reads = reads_done + count_t'(k);
       writes = writes_done + count_t'(k);
       read_guard = reads >= count_t'(cfg.min_read_batch) || !rd_ready_any;
       watermark = writes_left >= count_t'(cfg.wq_high);
       idle = !rd_ready_any && writes_left != '0;
+      rmw = ecc && rmw_wait;
+      issuable_left = !ecc || issuable_count > 2'(k);
       if (!dir_write_q) begin
-        batch_end[k] = read_guard && (watermark || raw_any || idle);
-        next_kind[k] = watermark ? BATCH_WATERMARK : raw_any ? BATCH_RAW : BATCH_IDLE;
+        batch_end[k] = read_guard && any_issuable && (watermark || raw_any || idle || rmw);
+        next_kind[k] = watermark ? BATCH_WATERMARK : raw_any ? BATCH_RAW :
+            idle ? BATCH_IDLE : BATCH_RMW;
       end else begin
-        batch_end[k] = writes_left <= count_t'(k) ||
+        batch_end[k] = writes_left <= count_t'(k) || !issuable_left ||
             (rd_queued && writes >= count_t'(cfg.max_write_batch));
         case (kind_q)
           BATCH_WATERMARK: begin
@@ -124,6 +163,9 @@ module sbm_sched_batch
           end
           BATCH_RAW: begin
             if (!raw_any) batch_end[k] = 1'b1;
+          end
+          BATCH_RMW: begin
+            if (!rmw_wait) batch_end[k] = 1'b1;
           end
           default: begin
             if (rd_ready_any) batch_end[k] = 1'b1;
@@ -189,7 +231,7 @@ module sbm_sched_batch
       wr_batch_q  <= '0;
     end else begin
       rd_batch_q <= saturate_add(rd_batch_q, issue_reads);
-      wr_batch_q <= saturate_add(wr_batch_q, issue_writes);
+      wr_batch_q <= saturate_add(wr_batch_q, issue_column_writes);
     end
   end
 

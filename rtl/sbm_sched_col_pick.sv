@@ -31,6 +31,7 @@ module sbm_sched_col_pick
     input  logic                                      end_one,              // after one pick
     input  logic                                      end_two,              // after two picks
     input  logic                                      last_write,
+    input  logic                                      slot1_claimed,        // by a completion
     output logic       [COL_SLOTS-1:0]                slot_valid,
     output logic       [COL_SLOTS-1:0][   QIDX_W-1:0] slot_ptr,
     output logic       [COL_SLOTS-1:0]                slot_fwd,
@@ -250,10 +251,11 @@ module sbm_sched_col_pick
     end
     if (!pick_a.fwd && !pick_b.fwd && !two_columns_ok) second_allowed = 1'b0;
     if (dir_write && last_write) second_allowed = 1'b0;
+    if (slot1_claimed) second_allowed = 1'b0;
 
     // Blocking every column is applied here rather than per entry, to keep its fan-out off the
     // search.
-    a_valid = pick_a_valid && !end_now && !col_block_all;
+    a_valid = pick_a_valid && !end_now && !col_block_all && !(slot1_claimed && !pick_a.slot_ok[0]);
     b_valid = a_valid && second_allowed;
     a_slot  = !pick_a.slot_ok[0];
     if (b_valid) begin

@@ -5,29 +5,36 @@ module sbm_sched_issue_pipe
     parameter int unsigned PC_ID = 0,
     parameter int unsigned WDATA_DELAY_MAX = 16
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic          [       T_W-1:0]                 wl,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic          [       T_W-1:0]                      wl,
     /* verilator lint_off UNUSEDSIGNAL */  // pointers, ports
-    input  col_issue_t    [ COL_SLOTS-1:0]                 sched_col_issue,
-    input  row_t          [ COL_SLOTS-1:0]                 sched_col_row,
-    input  row_cmd_t                                       sched_row_issue,
-    input  q_issue_t      [ COL_SLOTS-1:0]                 rq_issue,
-    input  q_issue_t      [ COL_SLOTS-1:0]                 wq_issue,
+    input  col_issue_t    [ COL_SLOTS-1:0]                      sched_col_issue,
+    input  row_t          [ COL_SLOTS-1:0]                      sched_col_row,
+    input  row_cmd_t                                            sched_row_issue,
+    input  q_issue_t      [ COL_SLOTS-1:0]                      rq_issue,
+    input  q_issue_t      [ COL_SLOTS-1:0]                      wq_issue,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [ COL_SLOTS-1:0][AXI_DATA_W-1:0] wq_wbuf_data,
-    input  logic          [ COL_SLOTS-1:0][AXI_STRB_W-1:0] wq_wbuf_strb,
-    output logic          [ COL_SLOTS-1:0]                 wbuf_busy,
-    output wbuf_read_t    [ COL_SLOTS-1:0]                 sched_wbuf_read,
-    output logic          [ COL_SLOTS-1:0]                 fire_write,
-    output logic          [ COL_SLOTS-1:0]                 fwd_s1,
-    output row_cmd_t                                       pc_row_cmd,
-    output col_cmd_t      [ COL_SLOTS-1:0]                 pc_col_cmd,
-    output wrdata_phase_t [NUM_PHASES-1:0]                 pc_wrdata,
-    output rd_issue_t     [ COL_SLOTS-1:0]                 pc_rd_issue,
-    output logic          [ COL_SLOTS-1:0][AXI_DATA_W-1:0] pc_fwd_data,
-    output logic                                           pipe_empty,
-    output logic                                           row_pipe_empty
+    input  logic          [ COL_SLOTS-1:0][     AXI_DATA_W-1:0] wq_wbuf_data,
+    input  logic          [ COL_SLOTS-1:0][     AXI_DATA_W-1:0] rmw_wbuf_data,
+    input  logic          [ COL_SLOTS-1:0][     AXI_STRB_W-1:0] rmw_wbuf_strb,
+    input  logic          [ COL_SLOTS-1:0][ECC_BLOCK_WORDS-1:0] rmw_wbuf_poison,
+    output logic          [ COL_SLOTS-1:0]                      wbuf_busy,
+    output wbuf_read_t    [ COL_SLOTS-1:0]                      sched_wbuf_read,
+    output rmw_read_t     [ COL_SLOTS-1:0]                      sched_rmw_read,
+    output logic          [ COL_SLOTS-1:0]                      sched_rmw_free,
+    output logic          [ COL_SLOTS-1:0][      RMW_IDX_W-1:0] sched_rmw_free_entry,
+    output logic          [           1:0]                      sched_scrub_read,
+    output logic          [           1:0]                      sched_scrub_wb,
+    output logic          [ COL_SLOTS-1:0]                      fire_write,
+    output logic          [ COL_SLOTS-1:0]                      fwd_s1,
+    output row_cmd_t                                            pc_row_cmd,
+    output col_cmd_t      [ COL_SLOTS-1:0]                      pc_col_cmd,
+    output wrdata_phase_t [NUM_PHASES-1:0]                      pc_wrdata,
+    output rd_issue_t     [ COL_SLOTS-1:0]                      pc_rd_issue,
+    output logic          [ COL_SLOTS-1:0][     AXI_DATA_W-1:0] pc_fwd_data,
+    output logic                                                pipe_empty,
+    output logic                                                row_pipe_empty
 );
 
   // COMMAND PIPELINE, STAGE 1 (PAYLOAD)
@@ -35,6 +42,7 @@ module sbm_sched_issue_pipe
     logic  valid;
     logic  write;
     logic  fwd;
+    logic  complete;  // write leaving without a DRAM write
     bank_t bank;
     row_t  row;
     col_t  col;
@@ -54,6 +62,7 @@ module sbm_sched_issue_pipe
             valid: sched_col_issue[s].valid,
             write: sched_col_issue[s].write,
             fwd: sched_col_issue[s].fwd && !sched_col_issue[s].write,
+            complete: sched_col_issue[s].fwd && sched_col_issue[s].write,
             bank: sched_col_issue[s].bank,
             row: sched_col_row[s],
             col: sched_col_issue[s].col,
@@ -109,10 +118,22 @@ module sbm_sched_issue_pipe
 
   // WRITE-DATA DELAY LINE
   // Position k fires its buffer read k-1 cycles from now. Entries enter at their fixed delay
-  // and only move down, so an insert never meets an entry already in the line.
-  logic [COL_SLOTS-1:0][WDATA_DELAY_MAX:1]                  line_valid_q;
-  logic [COL_SLOTS-1:0][WDATA_DELAY_MAX:1][WBUF_SLOT_W-1:0] line_slot_q;
-  logic [COL_SLOTS-1:0][  WBUF_SLOT_W-1:0]                  fire_slot;
+  // and only move down, so an insert never meets an entry already in the line. A completion
+  // takes the line like a write and sends no data, so that each slot frees at most one
+  // write-buffer slot and one RMW entry per cycle.
+  typedef struct packed {
+    logic                   complete;
+    logic                   rmw;
+    logic                   scrub;
+    logic [RMW_IDX_W-1:0]   entry;
+    logic [WBUF_SLOT_W-1:0] slot;
+  } line_t;
+
+  logic  [COL_SLOTS-1:0][WDATA_DELAY_MAX:1] line_valid_q;
+  line_t [COL_SLOTS-1:0][WDATA_DELAY_MAX:1] line_q;
+  logic  [COL_SLOTS-1:0]                    fire_any;
+  line_t [COL_SLOTS-1:0]                    fire_line;
+  line_t [COL_SLOTS-1:0]                    s1_line;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_line
     logic write_s1;
@@ -125,39 +146,73 @@ module sbm_sched_issue_pipe
     assign wbuf_busy[s] = line_valid_q[s][3] || (write_s1 && data_delay_q[s] == DELAY_W'(2)) ||
         (write_issue && data_delay_q[s] == DELAY_W'(1));
 
+    assign s1_line[s] = '{
+            complete: col_s1[s].complete,
+            rmw: wq_issue[s].rmw,
+            scrub: wq_issue[s].scrub,
+            entry: wq_issue[s].rmw_entry,
+            slot: wq_issue[s].wbuf_slot
+        };
+
     always_comb begin
       if (write_s1 && data_delay_q[s] == '0) begin
-        fire_write[s] = 1'b1;
-        fire_slot[s]  = wq_issue[s].wbuf_slot;
+        fire_any[s]  = 1'b1;
+        fire_line[s] = s1_line[s];
       end else begin
-        fire_write[s] = line_valid_q[s][1];
-        fire_slot[s]  = line_slot_q[s][1];
+        fire_any[s]  = line_valid_q[s][1];
+        fire_line[s] = line_q[s][1];
       end
     end
+
+    assign fire_write[s] = fire_any[s] && !fire_line[s].complete;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         line_valid_q[s] <= '0;
-        line_slot_q[s]  <= '0;
+        line_q[s]       <= '0;
       end else begin
         for (int k = 1; k < WDATA_DELAY_MAX; k++) begin
           line_valid_q[s][k] <= line_valid_q[s][k+1];
-          line_slot_q[s][k]  <= line_slot_q[s][k+1];
+          line_q[s][k]       <= line_q[s][k+1];
         end
         line_valid_q[s][WDATA_DELAY_MAX] <= 1'b0;
         if (write_s1 && data_delay_q[s] != '0) begin
           line_valid_q[s][data_delay_q[s]] <= 1'b1;
-          line_slot_q[s][data_delay_q[s]]  <= wq_issue[s].wbuf_slot;
+          line_q[s][data_delay_q[s]]       <= s1_line[s];
         end
       end
     end
 
+    // A scrub has no write-buffer slot. A write with no strobes that completes still releases its
+    // slot through a buffer read.
     always_comb begin
       sched_wbuf_read[s] = '0;
       if (col_s1[s].valid && col_s1[s].fwd) begin
         sched_wbuf_read[s] = '{valid: 1'b1, forward: 1'b1, slot: rq_issue[s].wbuf_slot};
-      end else if (fire_write[s]) begin
-        sched_wbuf_read[s] = '{valid: 1'b1, forward: 1'b0, slot: fire_slot[s]};
+      end else if (fire_any[s] && !fire_line[s].scrub) begin
+        sched_wbuf_read[s] = '{valid: 1'b1, forward: 1'b0, slot: fire_line[s].slot};
+      end
+    end
+
+    assign sched_rmw_read[s] = '{
+            valid: fire_write[s] && fire_line[s].rmw,
+            scrub: fire_line[s].scrub,
+            entry: fire_line[s].entry
+        };
+    assign sched_rmw_free[s] = fire_any[s] && fire_line[s].rmw;
+    assign sched_rmw_free_entry[s] = fire_line[s].entry;
+  end
+
+  // SCRUB EVENTS
+  always_comb begin
+    sched_scrub_read = '0;
+    sched_scrub_wb   = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      if (col_s1[s].valid && !col_s1[s].write && rq_issue[s].scrub) begin
+        sched_scrub_read = sched_scrub_read + 2'd1;
+      end
+      if (col_s1[s].valid && col_s1[s].write && !col_s1[s].complete && wq_issue[s].scrub) begin
+        sched_scrub_wb = sched_scrub_wb + 2'd1;
       end
     end
   end
@@ -189,7 +244,7 @@ module sbm_sched_issue_pipe
         sched_col_issue[s].ap
     );
     assign col_s1_cmd[s] = column_command(
-        col_s1[s].valid && !col_s1[s].fwd,
+        col_s1[s].valid && !col_s1[s].fwd && !col_s1[s].complete,
         col_s1[s].write,
         col_s1[s].bank,
         col_s1[s].col,
@@ -209,9 +264,9 @@ module sbm_sched_issue_pipe
         rd_s2[s] <= '{
             valid: col_s1[s].valid && !col_s1[s].write,
             fwd: col_s1[s].fwd,
-            rmw: 1'b0,
-            scrub: 1'b0,
-            rmw_entry: '0,
+            rmw: rq_issue[s].rmw,
+            scrub: rq_issue[s].scrub,
+            rmw_entry: rq_issue[s].rmw_entry,
             port: rq_issue[s].port,
             slot: rq_issue[s].slot,
             bank: col_s1[s].fwd ? '0 : col_s1[s].bank,
@@ -255,18 +310,19 @@ module sbm_sched_issue_pipe
   wrdata_phase_t [COL_SLOTS-1:0] beat0;
   wrdata_phase_t [COL_SLOTS-1:0] beat1;
 
+  // The RMW buffer passes host data and strobes through unless the write merges old data.
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_beat
     assign beat0[s] = '{
             en: 1'b1,
-            data: wq_wbuf_data[s][DFI_DATA_W-1:0],
-            mask: ~wq_wbuf_strb[s][DFI_MASK_W-1:0],
-            poison: '0
+            data: rmw_wbuf_data[s][DFI_DATA_W-1:0],
+            mask: ~rmw_wbuf_strb[s][DFI_MASK_W-1:0],
+            poison: rmw_wbuf_poison[s][ECC_PHASE_WORDS-1:0]
         };
     assign beat1[s] = '{
             en: 1'b1,
-            data: wq_wbuf_data[s][AXI_DATA_W-1:DFI_DATA_W],
-            mask: ~wq_wbuf_strb[s][AXI_STRB_W-1:DFI_MASK_W],
-            poison: '0
+            data: rmw_wbuf_data[s][AXI_DATA_W-1:DFI_DATA_W],
+            mask: ~rmw_wbuf_strb[s][AXI_STRB_W-1:DFI_MASK_W],
+            poison: rmw_wbuf_poison[s][ECC_BLOCK_WORDS-1:ECC_PHASE_WORDS]
         };
   end
 

@@ -5,55 +5,64 @@ module sbm_scheduler
     parameter int unsigned PC_ID = 0,
     parameter int unsigned DEPTH = QUEUE_DEPTH  // entries of each queue
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // batching fields and the timing set only
-    input  cfg_t                                             cfg,
-    input  q_view_t       [       DEPTH-1:0]                 rq_view,
-    input  q_view_t       [       DEPTH-1:0]                 wq_view,
-    input  q_issue_t      [   COL_SLOTS-1:0]                 rq_issue,
-    input  q_issue_t      [   COL_SLOTS-1:0]                 wq_issue,
-    input  wr_insert_t    [INSERT_LANES-1:0]                 wr_insert,
-    input  wr_tag_t       [INSERT_LANES-1:0]                 rq_raw_wait,
-    input  bank_ready_t   [   NUM_BANKS-1:0]                 timing_bank_ready,
-    input  pwr_pc_ctrl_t                                     pwr_pc_ctrl,
-    input  ref_req_t                                         refresh_req,
+    input  cfg_t                                                  cfg,
+    input  q_view_t       [       DEPTH-1:0]                      rq_view,
+    input  q_view_t       [       DEPTH-1:0]                      wq_view,
+    input  q_issue_t      [   COL_SLOTS-1:0]                      rq_issue,
+    input  q_issue_t      [   COL_SLOTS-1:0]                      wq_issue,
+    input  wr_insert_t    [INSERT_LANES-1:0]                      wr_insert,
+    input  wr_tag_t       [INSERT_LANES-1:0]                      rq_raw_wait,
+    input  bank_ready_t   [   NUM_BANKS-1:0]                      timing_bank_ready,
+    input  pwr_pc_ctrl_t                                          pwr_pc_ctrl,
+    input  ref_req_t                                              refresh_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [    QCOUNT_W-1:0]                 rq_count,
-    input  logic          [    QCOUNT_W-1:0]                 wq_count,
-    output wbuf_read_t    [   COL_SLOTS-1:0]                 sched_wbuf_read,
-    input  logic          [   COL_SLOTS-1:0][AXI_DATA_W-1:0] wq_wbuf_data,
-    input  logic          [   COL_SLOTS-1:0][AXI_STRB_W-1:0] wq_wbuf_strb,
-    input  logic                                             timing_faw_ok_after_act,
-    input  logic                                             timing_prea_ok,
-    input  logic                                             timing_refab_ok,
-    input  logic                                             timing_all_closed,
-    input  bank_mask_t                                       refresh_urgent,
-    output logic                                             sched_idle,
-    input  logic          [       DEPTH-1:0]                 policy_blocked,
-    input  logic          [       DEPTH-1:0]                 policy_near_blocked,
-    input  bank_mask_t                                       policy_ap_bank,
-    input  bank_mask_t                                       policy_ap_switch,
-    input  bank_mask_t                                       policy_pre_want,
-    input  bank_mask_t                                       policy_hold_close,
-    output col_issue_t    [   COL_SLOTS-1:0]                 sched_col_issue,
-    output row_cmd_t                                         sched_row_issue,
-    output logic                                             sched_dir_write,
-    output row_cmd_t                                         pc_row_cmd,
-    output col_cmd_t      [   COL_SLOTS-1:0]                 pc_col_cmd,
-    output wrdata_phase_t [  NUM_PHASES-1:0]                 pc_wrdata,
-    output rd_issue_t     [   COL_SLOTS-1:0]                 pc_rd_issue,
-    output logic          [   COL_SLOTS-1:0][AXI_DATA_W-1:0] pc_fwd_data,
-    input  logic          [             1:0]                 rr_tag_credit,
-    input  logic          [             1:0]                 rr_fwd_credit,
-    input  logic                                             peer_refab_ready,
-    output logic                                             sched_refab_ready,
-    output logic                                             sched_pipe_empty,
-    output logic                                             sched_closed,
-    output bank_mask_t                                       sched_act_event,
-    output bank_mask_t                                       sched_hit_event,
-    output logic                                             sched_hold_pre_event,
-    output logic          [             2:0]                 sched_busy_phases
+    input  logic          [    QCOUNT_W-1:0]                      rq_count,
+    input  logic          [    QCOUNT_W-1:0]                      wq_count,
+    output wbuf_read_t    [   COL_SLOTS-1:0]                      sched_wbuf_read,
+    input  logic          [   COL_SLOTS-1:0][     AXI_DATA_W-1:0] wq_wbuf_data,
+    input  logic          [       DEPTH-1:0]                      wq_complete,
+    input  logic                                                  arb_rmw_wait,
+    output rmw_read_t     [   COL_SLOTS-1:0]                      sched_rmw_read,
+    input  logic          [   COL_SLOTS-1:0][     AXI_DATA_W-1:0] rmw_wbuf_data,
+    input  logic          [   COL_SLOTS-1:0][     AXI_STRB_W-1:0] rmw_wbuf_strb,
+    input  logic          [   COL_SLOTS-1:0][ECC_BLOCK_WORDS-1:0] rmw_wbuf_poison,
+    output logic          [   COL_SLOTS-1:0]                      sched_rmw_free,
+    output logic          [   COL_SLOTS-1:0][      RMW_IDX_W-1:0] sched_rmw_free_entry,
+    output logic          [             1:0]                      sched_scrub_read,
+    output logic          [             1:0]                      sched_scrub_wb,
+    input  logic                                                  timing_faw_ok_after_act,
+    input  logic                                                  timing_prea_ok,
+    input  logic                                                  timing_refab_ok,
+    input  logic                                                  timing_all_closed,
+    input  bank_mask_t                                            refresh_urgent,
+    output logic                                                  sched_idle,
+    input  logic          [       DEPTH-1:0]                      policy_blocked,
+    input  logic          [       DEPTH-1:0]                      policy_near_blocked,
+    input  bank_mask_t                                            policy_ap_bank,
+    input  bank_mask_t                                            policy_ap_switch,
+    input  bank_mask_t                                            policy_pre_want,
+    input  bank_mask_t                                            policy_hold_close,
+    output col_issue_t    [   COL_SLOTS-1:0]                      sched_col_issue,
+    output row_cmd_t                                              sched_row_issue,
+    output logic                                                  sched_dir_write,
+    output row_cmd_t                                              pc_row_cmd,
+    output col_cmd_t      [   COL_SLOTS-1:0]                      pc_col_cmd,
+    output wrdata_phase_t [  NUM_PHASES-1:0]                      pc_wrdata,
+    output rd_issue_t     [   COL_SLOTS-1:0]                      pc_rd_issue,
+    output logic          [   COL_SLOTS-1:0][     AXI_DATA_W-1:0] pc_fwd_data,
+    input  logic          [             1:0]                      rr_tag_credit,
+    input  logic          [             1:0]                      rr_fwd_credit,
+    input  logic                                                  peer_refab_ready,
+    output logic                                                  sched_refab_ready,
+    output logic                                                  sched_pipe_empty,
+    output logic                                                  sched_closed,
+    output bank_mask_t                                            sched_act_event,
+    output bank_mask_t                                            sched_hit_event,
+    output logic                                                  sched_hold_pre_event,
+    output logic          [             2:0]                      sched_busy_phases
 );
 
   localparam int unsigned WDATA_DELAY_MAX = 16;  // write-data read delay in cycles, WL up to 60 CK
@@ -395,6 +404,38 @@ module sbm_scheduler
         {COL_SLOTS{!bank_settling[b]}};
   end
 
+  // COMPLETIONS
+  // A write that leaves without a DRAM write takes column slot 1 with no command, in a batch of
+  // either direction, and the column search leaves that slot free in its cycle.
+  logic [ DEPTH-1:0] cpl_elig;
+  logic [ DEPTH-1:0] cpl_below;
+  logic [ DEPTH-1:0] cpl_first;
+  logic              cpl_valid;
+  logic [QIDX_W-1:0] cpl_ptr;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      cpl_elig[i] = wq_complete[i] && !wq_taken[i];
+    end
+    cpl_below = cpl_elig;
+    for (int step = 1; step < DEPTH; step = step * 2) begin
+      cpl_below = cpl_below | (cpl_below << step);
+    end
+    cpl_first = cpl_elig & ~(cpl_below << 1);
+    cpl_valid = |cpl_elig;
+    cpl_ptr   = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (cpl_first[i]) cpl_ptr = cpl_ptr | wq_view[i].ptr;
+    end
+  end
+
+  // WRITES READY TO ISSUE
+  logic [DEPTH-1:0] wr_issuable;
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_wr_issuable
+    assign wr_issuable[i] = wq_view[i].valid && wq_view[i].ready && !wq_taken[i];
+  end
+
   // BATCHING
   logic [2:0] batch_end;
   logic       last_write;
@@ -412,6 +453,8 @@ module sbm_scheduler
       .rq_raw_wait(rq_raw_wait),
       .rq_taken   (rq_taken),
       .rq_count   (rq_count),
+      .wr_issuable(wr_issuable),
+      .rmw_wait   (arb_rmw_wait),
       .hold       (pwr_pc_ctrl.hold),
       .pick_count (pick_count),
       .dir_write  (dir_write_q),
@@ -461,6 +504,7 @@ module sbm_scheduler
       .end_one            (batch_end[1]),
       .end_two            (batch_end[2]),
       .last_write         (last_write),
+      .slot1_claimed      (cpl_valid),
       .slot_valid         (slot_valid),
       .slot_ptr           (slot_ptr),
       .slot_fwd           (slot_fwd),
@@ -484,6 +528,18 @@ module sbm_scheduler
           col: slot_col[s],
           ap: slot_ap[s]
       };
+      if (s == COL_SLOTS - 1 && cpl_valid) begin
+        col_issue_d[s] = '{
+            valid: 1'b1,
+            write: 1'b1,
+            fwd: 1'b1,
+            ptr: cpl_ptr,
+            port: '0,
+            bank: '0,
+            col: '0,
+            ap: 1'b0
+        };
+      end
     end
   end
 
@@ -572,27 +628,34 @@ module sbm_scheduler
       .PC_ID          (PC_ID),
       .WDATA_DELAY_MAX(WDATA_DELAY_MAX)
   ) u_issue_pipe (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wl             (cfg.timing.wl),
-      .sched_col_issue(col_issue_q),
-      .sched_col_row  (col_row_q),
-      .sched_row_issue(row_issue_q),
-      .rq_issue       (rq_issue),
-      .wq_issue       (wq_issue),
-      .wq_wbuf_data   (wq_wbuf_data),
-      .wq_wbuf_strb   (wq_wbuf_strb),
-      .wbuf_busy      (wbuf_busy),
-      .sched_wbuf_read(sched_wbuf_read),
-      .fire_write     (fire_write),
-      .fwd_s1         (fwd_s1),
-      .pc_row_cmd     (pc_row_cmd),
-      .pc_col_cmd     (pc_col_cmd),
-      .pc_wrdata      (pc_wrdata),
-      .pc_rd_issue    (pc_rd_issue),
-      .pc_fwd_data    (pc_fwd_data),
-      .pipe_empty     (issue_pipe_empty),
-      .row_pipe_empty (row_pipe_empty)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wl                  (cfg.timing.wl),
+      .sched_col_issue     (col_issue_q),
+      .sched_col_row       (col_row_q),
+      .sched_row_issue     (row_issue_q),
+      .rq_issue            (rq_issue),
+      .wq_issue            (wq_issue),
+      .wq_wbuf_data        (wq_wbuf_data),
+      .rmw_wbuf_data       (rmw_wbuf_data),
+      .rmw_wbuf_strb       (rmw_wbuf_strb),
+      .rmw_wbuf_poison     (rmw_wbuf_poison),
+      .wbuf_busy           (wbuf_busy),
+      .sched_wbuf_read     (sched_wbuf_read),
+      .sched_rmw_read      (sched_rmw_read),
+      .sched_rmw_free      (sched_rmw_free),
+      .sched_rmw_free_entry(sched_rmw_free_entry),
+      .sched_scrub_read    (sched_scrub_read),
+      .sched_scrub_wb      (sched_scrub_wb),
+      .fire_write          (fire_write),
+      .fwd_s1              (fwd_s1),
+      .pc_row_cmd          (pc_row_cmd),
+      .pc_col_cmd          (pc_col_cmd),
+      .pc_wrdata           (pc_wrdata),
+      .pc_rd_issue         (pc_rd_issue),
+      .pc_fwd_data         (pc_fwd_data),
+      .pipe_empty          (issue_pipe_empty),
+      .row_pipe_empty      (row_pipe_empty)
   );
 
   // STATUS

@@ -278,6 +278,17 @@ module sbm_top
     logic [NUM_PORTS-1:0][WR_PAYLOAD_W-1:0]              wr_req_payload;
     logic [NUM_PORTS-1:0][AXI_QOS_W-1:0]                 wr_req_qos;
     logic [NUM_PORTS-1:0]                                wr_req_urgent;
+    logic [NUM_PORTS-1:0]                                wr_req_rmw;
+    logic [INSERT_LANES-1:0]                             wr_lane_scrub;
+    logic                                                wr_arb_rmw_wait;
+    logic [1:0]                                          pc_rd_lanes_taken;
+    // A read arbiter has no scrub and needs no RMW entries.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                                                rd_scrub_grant;
+    logic                                                rd_arb_rmw_wait;
+    logic [INSERT_LANES-1:0]                             rd_lane_scrub;
+    logic                                                wr_scrub_grant;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [INSERT_LANES-1:0]                             rd_lane_valid;
     logic [INSERT_LANES-1:0][PORT_W-1:0]                 rd_lane_port;
     logic [INSERT_LANES-1:0][RD_PAYLOAD_W-1:0]           rd_lane_payload;
@@ -304,6 +315,8 @@ module sbm_top
       assign wr_req_payload[p] = port_wr_access[p];
       assign wr_req_qos[p]     = port_wr_access[p].qos;
       assign wr_req_urgent[p]  = port_wr_access[p].urgent;
+      assign wr_req_rmw[p]     = cfg.ecc_enable && !(&port_wr_access[p].strb) &&
+          port_wr_access[p].strb != '0;
     end
 
     sbm_port_arb #(
@@ -318,11 +331,17 @@ module sbm_top
         .req_payload      (rd_req_payload),
         .req_qos          (rd_req_qos),
         .req_urgent       (rd_req_urgent),
+        .req_rmw          ('0),
         .arb_grant        (rd_arb_grant[c]),
+        .scrub_req        ('0),
+        .arb_scrub_grant  (rd_scrub_grant),
+        .arb_lanes_taken  (pc_rd_lanes_taken),
+        .arb_rmw_wait     (rd_arb_rmw_wait),
         .queue_credit     (pc_queue_credit[c]),
         .arb_lane_valid   (rd_lane_valid),
         .arb_lane_port    (rd_lane_port),
-        .arb_lane_payload (rd_lane_payload)
+        .arb_lane_payload (rd_lane_payload),
+        .arb_lane_scrub   (rd_lane_scrub)
     );
 
     sbm_port_arb #(
@@ -337,11 +356,17 @@ module sbm_top
         .req_payload      (wr_req_payload),
         .req_qos          (wr_req_qos),
         .req_urgent       (wr_req_urgent),
+        .req_rmw          (wr_req_rmw),
         .arb_grant        (wr_arb_grant[c]),
+        .scrub_req        ('0),
+        .arb_scrub_grant  (wr_scrub_grant),
+        .arb_lanes_taken  (2'd0),
+        .arb_rmw_wait     (wr_arb_rmw_wait),
         .queue_credit     (pc_queue_credit[c]),
         .arb_lane_valid   (wr_lane_valid),
         .arb_lane_port    (wr_lane_port),
-        .arb_lane_payload (wr_lane_payload)
+        .arb_lane_payload (wr_lane_payload),
+        .arb_lane_scrub   (wr_lane_scrub)
     );
 
     // Lane payloads to queue inserts
@@ -364,7 +389,7 @@ module sbm_top
       assign wr_insert[c][l].bank  = wr_lane_access.addr.bank;
       assign wr_insert[c][l].row   = wr_lane_access.addr.row;
       assign wr_insert[c][l].col   = wr_lane_access.addr.col;
-      assign wr_insert[c][l].scrub = 1'b0;
+      assign wr_insert[c][l].scrub = wr_lane_scrub[l];
       assign wr_insert[c][l].strb  = wr_lane_access.strb;
       assign wr_insert[c][l].data  = wr_lane_access.data;
     end
@@ -387,6 +412,9 @@ module sbm_top
         .pc_fwd_data        (pc_fwd_data[c]),
         .rr_tag_credit      (rr_tag_credit[c]),
         .rr_fwd_credit      (rr_fwd_credit[c]),
+        .rr_rmw_fill        ('0),
+        .arb_rmw_wait       (wr_arb_rmw_wait),
+        .pc_rd_lanes_taken  (pc_rd_lanes_taken),
         .pwr_pc_ctrl        (pwr_pc_ctrl),
         .pc_pwr_status      (pc_pwr_status[c]),
         .pc_refab_ready     (pc_refab_ready[c]),

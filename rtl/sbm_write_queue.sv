@@ -10,6 +10,7 @@ module sbm_write_queue
 ) (
     input logic clk,
     input logic rst_n,
+    input logic ecc_enable,
     input wr_insert_t [INSERT_LANES-1:0] wr_insert,
     input rd_insert_t [INSERT_LANES-1:0] rd_insert,
     output raw_resp_t [INSERT_LANES-1:0] wq_raw_resp,  // wbuf_slot one cycle after the rest
@@ -27,7 +28,14 @@ module sbm_write_queue
     output logic [1:0] wq_credit,
     output logic [1:0] wq_wbuf_even_credit,
     output logic [1:0] wq_wbuf_odd_credit,
-    output logic [QCOUNT_W-1:0] wq_count
+    output logic [QCOUNT_W-1:0] wq_count,
+    output logic [DEPTH-1:0] wq_complete,  // ready to leave without a DRAM write
+    input rmw_fill_t [COL_SLOTS-1:0] rr_rmw_fill,
+    input logic [COL_SLOTS-1:0] sched_rmw_free,  // entry freed: data sent, or completion
+    input logic [COL_SLOTS-1:0][RMW_IDX_W-1:0] sched_rmw_free_entry,
+    output rmw_insert_t [INSERT_LANES-1:0] wq_rmw_insert,  // one cycle after its write
+    output logic [1:0] wq_rmw_lanes,  // RMW reads that enter the read queue next cycle
+    output logic [1:0] wq_rmw_credit
 );
 
   localparam int unsigned BANK_SLOTS = SLOTS / 2;  // slots of one parity
@@ -35,7 +43,10 @@ module sbm_write_queue
   localparam int unsigned AUX_W = 1;  // full-mask bit
   localparam int unsigned FWD_COUNT_W = QCOUNT_W;
   localparam int unsigned BUFFER_W = AXI_STRB_W + AXI_DATA_W;  // {strobes, data}
-  localparam int unsigned READ_PORTS = COL_SLOTS + INSERT_LANES;  // issue slots, then RAW lanes
+  localparam int unsigned RAW_PORT = COL_SLOTS;  // host read lanes
+  localparam int unsigned RMW_PORT = COL_SLOTS + INSERT_LANES;  // RMW lookups of the write lanes
+  localparam int unsigned READ_PORTS = COL_SLOTS + 2 * INSERT_LANES;
+  localparam int unsigned RMW_INFO_W = 2 + RMW_IDX_W;  // {rmw, scrub, entry}
 
   q_view_t [       DEPTH-1:0]            cam_view;
   logic    [       DEPTH-1:0]            cam_issued;
@@ -44,6 +55,7 @@ module sbm_write_queue
   logic    [       DEPTH-1:0][AUX_W-1:0] cam_aux;
   logic    [INSERT_LANES-1:0][IDX_W-1:0] cam_push_ptr;
   logic    [     COUNT_W-1:0]            cam_count;
+  logic    [       DEPTH-1:0]            cam_done;
 
   function automatic logic [BANK_SLOTS-1:0] lowest_bit(input logic [BANK_SLOTS-1:0] bits);
     logic [BANK_SLOTS-1:0] below;  // a set bit at this position or below, in log depth
@@ -85,7 +97,10 @@ module sbm_write_queue
   logic [1:0][BANK_SLOTS-1:0] alloc_onehot;
   logic [INSERT_LANES-1:0][SLOT_W-1:0] lane_slot;
 
+  logic [INSERT_LANES-1:0] lane_takes_slot;  // a scrub has no write data
+
   for (genvar l = 0; l < INSERT_LANES; l++) begin : g_alloc
+    assign lane_takes_slot[l] = wr_insert[l].valid && !wr_insert[l].scrub;
     assign alloc_onehot[l] = lowest_bit(slot_free_q[l]);
     assign lane_slot[l]    = {slot_index(alloc_onehot[l]), 1'(l)};
   end
@@ -137,6 +152,97 @@ module sbm_write_queue
     assign lane_aux[l]   = &wr_insert[l].strb;
   end
 
+  // RMW CLASSES
+  // With ECC on, a partial write and a scrub hold an RMW entry and owe an RMW read, and a write
+  // with no strobes leaves without a DRAM write. Every class waits for the older writes to its block.
+  logic [INSERT_LANES-1:0] lane_rmw;
+  logic [INSERT_LANES-1:0] lane_done;
+
+  for (genvar l = 0; l < INSERT_LANES; l++) begin : g_class
+    logic no_strobes;
+    assign no_strobes = wr_insert[l].strb == '0;
+    assign lane_rmw[l]  = ecc_enable && wr_insert[l].valid && !lane_aux[l] &&
+        (wr_insert[l].scrub || !no_strobes);
+    assign lane_done[l] = ecc_enable && (wr_insert[l].scrub || no_strobes);
+  end
+
+  // RMW ENTRY FREE LIST
+  // Lane 0 takes the lowest free entry and lane 1 the highest. The arbiter grants two RMW
+  // writes only with two credits, so the two differ.
+  logic [RMW_ENTRIES-1:0] rmw_free_q;
+  logic [RMW_ENTRIES-1:0] rmw_freed;
+  logic [INSERT_LANES-1:0][RMW_ENTRIES-1:0] rmw_alloc_onehot;
+  logic [INSERT_LANES-1:0][RMW_IDX_W-1:0] lane_rmw_entry;
+
+  always_comb begin
+    rmw_alloc_onehot[0] = rmw_free_q & ~(rmw_free_q << 1) & ~(rmw_free_q << 2);
+    for (int unsigned step = 3; step < RMW_ENTRIES; step++) begin
+      rmw_alloc_onehot[0] = rmw_alloc_onehot[0] & ~(rmw_free_q << step);
+    end
+    rmw_alloc_onehot[1] = rmw_free_q & ~(rmw_free_q >> 1) & ~(rmw_free_q >> 2);
+    for (int unsigned step = 3; step < RMW_ENTRIES; step++) begin
+      rmw_alloc_onehot[1] = rmw_alloc_onehot[1] & ~(rmw_free_q >> step);
+    end
+    for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+      lane_rmw_entry[l] = '0;
+      for (int unsigned e = 0; e < RMW_ENTRIES; e++) begin
+        if (rmw_alloc_onehot[l][e]) lane_rmw_entry[l] = lane_rmw_entry[l] | RMW_IDX_W'(e);
+      end
+    end
+    rmw_freed = '0;
+    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
+      if (sched_rmw_free[k]) rmw_freed[sched_rmw_free_entry[k]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_free_q <= '1;
+    end else begin
+      rmw_free_q <= (rmw_free_q & ~({RMW_ENTRIES{lane_rmw[0]}} & rmw_alloc_onehot[0])
+                     & ~({RMW_ENTRIES{lane_rmw[1]}} & rmw_alloc_onehot[1])) | rmw_freed;
+    end
+  end
+
+  assign wq_rmw_credit = {1'b0, sched_rmw_free[0]} + {1'b0, sched_rmw_free[1]};
+  assign wq_rmw_lanes  = {1'b0, lane_rmw[0]} + {1'b0, lane_rmw[1]};
+
+  // OLDER-WRITE LOOKUP OF THE WRITE LANES
+  // The youngest unissued write to the block of an inserting write, the lane 0 write of the
+  // cycle included for lane 1, is its WAW wait and the source of its RMW read.
+  raw_resp_t [INSERT_LANES-1:0] older_resp;
+  logic [INSERT_LANES-1:0] older_from_lane0;
+  logic [INSERT_LANES-1:0][IDX_W-1:0] older_ptr;
+  logic [INSERT_LANES-1:0] older_read;
+
+  always_comb begin
+    for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+      older_resp[l] = '0;
+      older_ptr[l]  = '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (cam_view[i].valid && !cam_issued[i] && !cam_stale[i]
+            && cam_view[i].bank == wr_insert[l].bank && cam_view[i].row == wr_insert[l].row
+            && cam_view[i].col == wr_insert[l].col) begin
+          older_resp[l].match = 1'b1;
+          older_resp[l].full  = older_resp[l].full | cam_aux[i][0];
+          older_ptr[l]        = older_ptr[l] | cam_ptr[i];
+        end
+      end
+      older_from_lane0[l] = 1'b0;
+    end
+    if (wr_insert[0].valid && lane_stale[0]) begin
+      older_from_lane0[1] = 1'b1;
+      older_resp[1].match = 1'b1;
+      older_resp[1].full  = lane_aux[0];
+      older_ptr[1]        = cam_push_ptr[0];
+    end
+    for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+      older_resp[l].tag = QIDX_W'(older_ptr[l]);
+      older_read[l] = lane_rmw[l] && older_resp[l].match && older_resp[l].full
+          && !older_from_lane0[l];
+    end
+  end
+
   // WRITES IN THE ISSUE REGISTERS
   logic    [COL_SLOTS-1:0] issue_write;
   q_pick_t [COL_SLOTS-1:0] cam_pick;
@@ -148,42 +254,71 @@ module sbm_write_queue
   end
 
   // CAM
+  // Releases of the WAW wait use the issue registers directly, so a write inserted in the cycle
+  // its older write is in them is released in that cycle.
+  logic [INSERT_LANES-1:0]                lane_wait;
+  logic [INSERT_LANES-1:0][   QIDX_W-1:0] lane_wait_tag;
+  logic [   COL_SLOTS-1:0]                fill_valid;
+  logic [   COL_SLOTS-1:0][RMW_IDX_W-1:0] fill_entry;
+  logic [   COL_SLOTS-1:0]                fill_corrected;
+
+  for (genvar l = 0; l < INSERT_LANES; l++) begin : g_waw
+    assign lane_wait[l]     = ecc_enable && older_resp[l].match;
+    assign lane_wait_tag[l] = older_resp[l].tag;
+  end
+
+  for (genvar k = 0; k < COL_SLOTS; k++) begin : g_fill
+    assign fill_valid[k]     = rr_rmw_fill[k].valid;
+    assign fill_entry[k]     = rr_rmw_fill[k].entry;
+    assign fill_corrected[k] = |rr_rmw_fill[k].ce;
+  end
+
   sbm_reorder_cam #(
       .DEPTH          (DEPTH),
       .AUX_W          (AUX_W),
-      .RAW_WAIT       (1'b0),
+      .RAW_WAIT       (1'b1),
       .TRACK_STALE    (1'b1),
-      .AUX0_BLOCKS_HIT(1'b0)
+      .AUX0_BLOCKS_HIT(1'b0),
+      .HOLD_KEYS      (1'b1),
+      .KEY_W          (RMW_IDX_W)
   ) u_cam (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (lane_valid),
-      .push_port    (lane_port),
-      .push_bank    (lane_bank),
-      .push_row     (lane_row),
-      .push_col     (lane_col),
-      .push_hit     (lane_hit),
-      .push_wait    ('0),
-      .push_wait_tag('0),
-      .push_stale   (lane_stale),
-      .push_aux     (lane_aux),
-      .cam_push_ptr (cam_push_ptr),
-      .hit_update   (policy_hit_update),
-      .bypass_inc   (policy_bypass_inc),
-      .stale_set    (stale_set),
-      .wr_tag       ('0),
-      .pick         (cam_pick),
-      .cam_view     (cam_view),
-      .cam_issued   (cam_issued),
-      .cam_stale    (cam_stale),
-      .cam_ptr      (cam_ptr),
-      .cam_aux      (cam_aux),
-      .cam_count    (cam_count),
-      .cam_pop_count(wq_credit)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid    (lane_valid),
+      .push_port     (lane_port),
+      .push_bank     (lane_bank),
+      .push_row      (lane_row),
+      .push_col      (lane_col),
+      .push_hit      (lane_hit),
+      .push_wait     (lane_wait),
+      .push_wait_tag (lane_wait_tag),
+      .push_stale    (lane_stale),
+      .push_aux      (lane_aux),
+      .push_hold     (lane_rmw),
+      .push_done     (lane_done),
+      .push_key      (lane_rmw_entry),
+      .cam_push_ptr  (cam_push_ptr),
+      .hit_update    (policy_hit_update),
+      .bypass_inc    (policy_bypass_inc),
+      .stale_set     (stale_set),
+      .wr_tag        (wq_wr_tag),
+      .pick          (cam_pick),
+      .release_valid (fill_valid),
+      .release_key   (fill_entry),
+      .release_undone(fill_corrected),
+      .cam_view      (cam_view),
+      .cam_issued    (cam_issued),
+      .cam_stale     (cam_stale),
+      .cam_ptr       (cam_ptr),
+      .cam_aux       (cam_aux),
+      .cam_done      (cam_done),
+      .cam_count     (cam_count),
+      .cam_pop_count (wq_credit)
   );
 
-  assign wq_view  = cam_view;
-  assign wq_count = QCOUNT_W'(cam_count);
+  assign wq_view     = cam_view;
+  assign wq_count    = QCOUNT_W'(cam_count);
+  assign wq_complete = cam_done;
 
   // RAW LOOKUP
   // The slot of the youngest match is read from the payload, so it follows one cycle later.
@@ -206,7 +341,7 @@ module sbm_write_queue
       end
       wq_raw_resp[l].tag = QIDX_W'(raw_ptr[l]);
       raw_read[l] = rd_insert[l].valid && wq_raw_resp[l].match && wq_raw_resp[l].full;
-      wq_raw_resp[l].wbuf_slot = WBUF_SLOT_W'(read_slot[COL_SLOTS+l]);
+      wq_raw_resp[l].wbuf_slot = WBUF_SLOT_W'(read_slot[RAW_PORT+l]);
     end
   end
 
@@ -225,8 +360,10 @@ module sbm_write_queue
   end
 
   for (genvar l = 0; l < INSERT_LANES; l++) begin : g_raw_port
-    assign read_en[COL_SLOTS+l]  = raw_read[l];
-    assign read_ptr[COL_SLOTS+l] = raw_ptr[l];
+    assign read_en[RAW_PORT+l]  = raw_read[l];
+    assign read_ptr[RAW_PORT+l] = raw_ptr[l];
+    assign read_en[RMW_PORT+l]  = older_read[l];
+    assign read_ptr[RMW_PORT+l] = older_ptr[l];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -264,6 +401,97 @@ module sbm_write_queue
     assign read_slot[r] = {copy_data[read_parity_sel_q[r]], read_parity_sel_q[r]};
   end
 
+  // RMW FIELDS OF THE ISSUE SLOTS
+  logic [COL_SLOTS-1:0][RMW_INFO_W-1:0] issue_rmw_info;
+
+  for (genvar k = 0; k < COL_SLOTS; k++) begin : g_rmw_port
+    logic [INSERT_LANES-1:0][RMW_INFO_W-1:0] copy_data;
+
+    for (genvar l = 0; l < INSERT_LANES; l++) begin : g_copy
+      sbm_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(RMW_INFO_W)
+      ) u_rmw_info (
+          .clk    (clk),
+          .wr_en  (wr_insert[l].valid),
+          .wr_addr(cam_push_ptr[l]),
+          .wr_data({lane_rmw[l], wr_insert[l].scrub, lane_rmw_entry[l]}),
+          .rd_en  (read_en[k]),
+          .rd_addr(read_ptr[k]),
+          .rd_data(copy_data[l])
+      );
+    end
+
+    assign issue_rmw_info[k] = copy_data[read_parity_sel_q[k]];
+  end
+
+  // RMW READS OF THE WRITE LANES
+  // They enter the read queue in the next cycle, packed from lane 0, with this cycle's lookup. A
+  // forward source comes from the payload read one cycle later, or from this cycle's lane 0.
+  rmw_insert_t [INSERT_LANES-1:0] rmw_insert_d;
+  rmw_insert_t [INSERT_LANES-1:0] rmw_insert_q;
+  logic [INSERT_LANES-1:0] rmw_src_d;  // write lane of each RMW read
+  logic [INSERT_LANES-1:0] rmw_src_q;
+  logic [INSERT_LANES-1:0] rmw_lane0_slot_q;  // source is the lane 0 write of its cycle
+  logic [INSERT_LANES-1:0] rmw_lane0_slot_qq;
+  logic [WBUF_SLOT_W-1:0] lane0_slot_q;
+  logic [WBUF_SLOT_W-1:0] lane0_slot_qq;
+  logic [INSERT_LANES-1:0][WBUF_SLOT_W-1:0] rmw_slot_q;
+
+  always_comb begin
+    rmw_insert_d = '0;
+    rmw_src_d    = '0;
+    for (int unsigned m = 0; m < INSERT_LANES; m++) begin
+      int unsigned l;
+      l = (m == 0 && !lane_rmw[0]) ? 1 : m;
+      rmw_src_d[m] = 1'(l);
+      rmw_insert_d[m] = '{
+          valid: lane_rmw[l] && (m == 0 || lane_rmw[0]),
+          scrub: wr_insert[l].scrub,
+          entry: lane_rmw_entry[l],
+          port: wr_insert[l].port,
+          bank: wr_insert[l].bank,
+          row: wr_insert[l].row,
+          col: wr_insert[l].col,
+          raw: '{
+              match: older_resp[l].match,
+              full: older_resp[l].full,
+              tag: older_resp[l].tag,
+              wbuf_slot: '0
+          }
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_insert_q      <= '0;
+      rmw_src_q         <= '0;
+      rmw_lane0_slot_q  <= '0;
+      rmw_lane0_slot_qq <= '0;
+      lane0_slot_q      <= '0;
+      lane0_slot_qq     <= '0;
+      rmw_slot_q        <= '0;
+    end else begin
+      rmw_insert_q      <= rmw_insert_d;
+      rmw_src_q         <= rmw_src_d;
+      rmw_lane0_slot_qq <= rmw_lane0_slot_q;
+      lane0_slot_qq     <= lane0_slot_q;
+      for (int unsigned m = 0; m < INSERT_LANES; m++) begin
+        rmw_lane0_slot_q[m] <= older_from_lane0[rmw_src_d[m]];
+        rmw_slot_q[m]       <= WBUF_SLOT_W'(read_slot[RMW_PORT+32'(rmw_src_q[m])]);
+      end
+      if (wr_insert[0].valid) lane0_slot_q <= WBUF_SLOT_W'(lane_slot[0]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned m = 0; m < INSERT_LANES; m++) begin
+      wq_rmw_insert[m] = rmw_insert_q[m];
+      wq_rmw_insert[m].raw.wbuf_slot = rmw_lane0_slot_qq[m] ? lane0_slot_qq : rmw_slot_q[m];
+    end
+  end
+
   // ISSUE
   logic [COL_SLOTS-1:0]             issue_valid_q;
   logic [COL_SLOTS-1:0][PORT_W-1:0] issue_port_q;
@@ -293,7 +521,10 @@ module sbm_write_queue
             port: issue_port_q[k],
             col: issue_col_q[k],
             slot: '0,
-            wbuf_slot: WBUF_SLOT_W'(read_slot[k])
+            wbuf_slot: WBUF_SLOT_W'(read_slot[k]),
+            rmw: issue_rmw_info[k][RMW_INFO_W-1],
+            scrub: issue_rmw_info[k][RMW_IDX_W],
+            rmw_entry: issue_rmw_info[k][RMW_IDX_W-1:0]
         };
   end
 
@@ -364,7 +595,7 @@ module sbm_write_queue
       slot_free_q <= '1;
     end else begin
       for (int unsigned l = 0; l < INSERT_LANES; l++) begin
-        slot_free_q[l] <= (slot_free_q[l] & ~({BANK_SLOTS{wr_insert[l].valid}} & alloc_onehot[l]))
+        slot_free_q[l] <= (slot_free_q[l] & ~({BANK_SLOTS{lane_takes_slot[l]}} & alloc_onehot[l]))
             | freed_by_parity[l];
       end
     end
@@ -404,7 +635,7 @@ module sbm_write_queue
           .WIDTH(BUFFER_W)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (wr_insert[b].valid),
+          .wr_en  (lane_takes_slot[b]),
           .wr_addr(lane_slot[b][SLOT_W-1:1]),
           .wr_data({wr_insert[b].strb, wr_insert[b].data}),
           .rd_en  (sched_wbuf_read[k].valid && sched_wbuf_read[k].slot[0] == 1'(b)),

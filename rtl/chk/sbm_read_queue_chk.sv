@@ -4,20 +4,27 @@
 module sbm_read_queue_chk
   import sbm_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input rd_insert_t [INSERT_LANES-1:0]             rd_insert,
-    input raw_resp_t  [INSERT_LANES-1:0]             wq_raw_resp,
-    input fwd_pin_t   [INSERT_LANES-1:0]             rq_fwd_pin,
-    input logic       [INSERT_LANES-1:0]             older_same_block,
-    input logic       [INSERT_LANES-1:0]             lane_fwd,
-    input logic       [INSERT_LANES-1:0]             lane_wait,
-    input logic       [INSERT_LANES-1:0][QIDX_W-1:0] cam_push_ptr,
-    input col_issue_t [   COL_SLOTS-1:0]             sched_col_issue,
-    input q_view_t    [ QUEUE_DEPTH-1:0]             rq_view,
-    input q_issue_t   [   COL_SLOTS-1:0]             rq_issue,
-    input logic       [             1:0]             rq_credit,
-    input logic       [    QCOUNT_W-1:0]             rq_count
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input rd_insert_t  [INSERT_LANES-1:0]                  rd_insert,
+    input rmw_insert_t [INSERT_LANES-1:0]                  wq_rmw_insert,
+    input logic        [INSERT_LANES-1:0]                  lane_valid,
+    input logic        [INSERT_LANES-1:0]                  lane_rmw,
+    input logic        [INSERT_LANES-1:0]                  lane_scrub,
+    input logic        [INSERT_LANES-1:0][  RMW_IDX_W-1:0] lane_entry,
+    input logic        [INSERT_LANES-1:0][RBUF_SLOT_W-1:0] lane_rbuf_slot,
+    input logic        [INSERT_LANES-1:0][WBUF_SLOT_W-1:0] lane_wbuf_slot,
+    input raw_resp_t   [INSERT_LANES-1:0]                  lane_resp,
+    input fwd_pin_t    [INSERT_LANES-1:0]                  rq_fwd_pin,
+    input logic        [INSERT_LANES-1:0]                  older_same_block,
+    input logic        [INSERT_LANES-1:0]                  lane_fwd,
+    input logic        [INSERT_LANES-1:0]                  lane_wait,
+    input logic        [INSERT_LANES-1:0][     QIDX_W-1:0] cam_push_ptr,
+    input col_issue_t  [   COL_SLOTS-1:0]                  sched_col_issue,
+    input q_view_t     [ QUEUE_DEPTH-1:0]                  rq_view,
+    input q_issue_t    [   COL_SLOTS-1:0]                  rq_issue,
+    input logic        [             1:0]                  rq_credit,
+    input logic        [    QCOUNT_W-1:0]                  rq_count
 );
 
   // INSERT DECISIONS
@@ -27,30 +34,31 @@ module sbm_read_queue_chk
     if (!rst_n) begin
       fwd_q <= '0;
     end else begin
-      for (int unsigned l = 0; l < INSERT_LANES; l++) fwd_q[l] <= rd_insert[l].valid && lane_fwd[l];
+      for (int unsigned l = 0; l < INSERT_LANES; l++) fwd_q[l] <= lane_valid[l] && lane_fwd[l];
     end
   end
 
   for (genvar l = 0; l < INSERT_LANES; l++) begin : g_lane
     a_fwd_full_match :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_insert[l].valid && lane_fwd[l] |-> wq_raw_resp[l].match && wq_raw_resp[l].full)
+        lane_valid[l] && lane_fwd[l] |-> lane_resp[l].match && lane_resp[l].full)
     else $error("read queue: lane %0d forwards without a full-mask match", l);
 
-    // An older unissued read of the block must see the DRAM first, so this one may not forward.
+    // An older unissued read of the block must see the DRAM first, so a host read may not
+    // forward. An RMW read returns no data to a port and may.
     a_fwd_no_older_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_insert[l].valid && lane_fwd[l] |-> !older_same_block[l])
+        lane_valid[l] && lane_fwd[l] && !lane_rmw[l] |-> !older_same_block[l])
     else $error("read queue: lane %0d forwards past an older read of its block", l);
 
     a_match_waits_or_forwards :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_insert[l].valid && wq_raw_resp[l].match |-> lane_fwd[l] != lane_wait[l])
+        lane_valid[l] && lane_resp[l].match |-> lane_fwd[l] != lane_wait[l])
     else $error("read queue: lane %0d matched a write and neither waits nor forwards", l);
 
     a_no_match_no_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_insert[l].valid && !wq_raw_resp[l].match |-> !lane_wait[l] && !lane_fwd[l])
+        lane_valid[l] && !lane_resp[l].match |-> !lane_wait[l] && !lane_fwd[l])
     else $error("read queue: lane %0d waits or forwards with no matching write", l);
 
     a_pin_follows_insert :
@@ -64,9 +72,32 @@ module sbm_read_queue_chk
       );
   end
 
+  // RMW LANES
+  // RMW reads take the first lanes and the arbiter leaves those free, so no host read is lost.
+  a_rmw_lanes_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_rmw_insert[1].valid |-> wq_rmw_insert[0].valid)
+  else $error("read queue: RMW read on lane 1 without one on lane 0");
+
+  a_rmw_lanes_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(wq_rmw_insert[0].valid && rd_insert[1].valid)
+      && !(wq_rmw_insert[1].valid && rd_insert[0].valid))
+  else $error("read queue: a host read was granted a lane that an RMW read takes");
+
+  logic [1:0] lanes_pushed;
+
+  assign lanes_pushed = {1'b0, lane_valid[0]} + {1'b0, lane_valid[1]};
+
+  a_rmw_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(lane_valid & lane_rmw) |-> 32'(rq_count) + 32'(lanes_pushed) <= QUEUE_DEPTH)
+  else $error("read queue: an RMW read found the queue full");
+
   // PAYLOAD SHADOW, BY POINTER
   logic [ QUEUE_DEPTH-1:0][RBUF_SLOT_W-1:0] shadow_slot_q;
   logic [ QUEUE_DEPTH-1:0][WBUF_SLOT_W-1:0] shadow_wbuf_q;
+  logic [ QUEUE_DEPTH-1:0][2+RMW_IDX_W-1:0] shadow_info_q;
   logic [INSERT_LANES-1:0]                  lane_q;
   logic [INSERT_LANES-1:0][     QIDX_W-1:0] lane_ptr_q;
 
@@ -75,10 +106,13 @@ module sbm_read_queue_chk
       lane_q <= '0;
     end else begin
       for (int unsigned l = 0; l < INSERT_LANES; l++) begin
-        lane_q[l] <= rd_insert[l].valid && lane_fwd[l];
+        lane_q[l] <= lane_valid[l] && lane_fwd[l];
         lane_ptr_q[l] <= cam_push_ptr[l];
-        if (rd_insert[l].valid) shadow_slot_q[cam_push_ptr[l]] <= rd_insert[l].slot;
-        if (lane_q[l]) shadow_wbuf_q[lane_ptr_q[l]] <= wq_raw_resp[l].wbuf_slot;
+        if (lane_valid[l]) begin
+          shadow_slot_q[cam_push_ptr[l]] <= lane_rbuf_slot[l];
+          shadow_info_q[cam_push_ptr[l]] <= {lane_rmw[l], lane_scrub[l], lane_entry[l]};
+        end
+        if (lane_q[l]) shadow_wbuf_q[lane_ptr_q[l]] <= lane_wbuf_slot[l];
       end
     end
   end
@@ -166,7 +200,8 @@ module sbm_read_queue_chk
         issue_q |-> rq_issue[k].valid && rq_issue[k].fwd == entry_q.fwd
         && rq_issue[k].port == entry_q.port && rq_issue[k].col == entry_q.col
         && rq_issue[k].slot == shadow_slot_q[ptr_q]
-        && (!entry_q.fwd || rq_issue[k].wbuf_slot == shadow_wbuf_q[ptr_q]))
+        && (!entry_q.fwd || rq_issue[k].wbuf_slot == shadow_wbuf_q[ptr_q])
+        && {rq_issue[k].rmw, rq_issue[k].scrub, rq_issue[k].rmw_entry} == shadow_info_q[ptr_q])
     else
       $error(
           "read queue: issue %0d carries port %0d col %0d slot %0d, entry %0d has port %0d col %0d slot %0d",
@@ -206,7 +241,14 @@ bind sbm_read_queue sbm_read_queue_chk u_read_queue_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .rd_insert       (rd_insert),
-    .wq_raw_resp     (wq_raw_resp),
+    .wq_rmw_insert   (wq_rmw_insert),
+    .lane_valid      (lane_valid),
+    .lane_rmw        (lane_rmw),
+    .lane_scrub      (lane_scrub),
+    .lane_entry      (lane_entry),
+    .lane_rbuf_slot  (lane_rbuf_slot),
+    .lane_wbuf_slot  (lane_wbuf_slot),
+    .lane_resp       (lane_resp),
     .rq_fwd_pin      (rq_fwd_pin),
     .older_same_block(older_same_block),
     .lane_fwd        (lane_fwd),

@@ -23,6 +23,9 @@ module sbm_reorder_cam_chk
     input logic    [       DEPTH-1:0]             valid_q,
     input logic    [       DEPTH-1:0]             ready_q,
     input logic    [       DEPTH-1:0]             wait_q,
+    input logic    [       DEPTH-1:0]             hold_q,
+    input logic    [       DEPTH-1:0]             done_q,
+    input logic    [       DEPTH-1:0]             done_ready_q,
     input logic    [       DEPTH-1:0]             issued,
     input logic    [   COL_SLOTS-1:0][ DEPTH-1:0] issued_by_q,
     input logic    [       DEPTH-1:0]             free_q,
@@ -192,7 +195,7 @@ module sbm_reorder_cam_chk
 
     a_pick_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pick[k].valid |-> (pick_match[k] & ~ready_q) == '0)
+        pick[k].valid |-> (pick_match[k] & ~ready_q & ~done_ready_q) == '0)
     else $error("reorder CAM: pick %0d of pointer %0d, whose entry is not ready", k, pick[k].ptr);
   end
 
@@ -203,8 +206,18 @@ module sbm_reorder_cam_chk
 
   a_ready_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ready_q == (valid_q & ~issued & (RAW_WAIT ? ~wait_q : '1)))
-  else $error("reorder CAM: ready bits disagree with valid, issued and wait");
+      ready_q == (valid_q & ~issued & (RAW_WAIT ? ~wait_q : '1) & ~hold_q & ~done_q))
+  else $error("reorder CAM: ready bits disagree with valid, issued, wait, hold and done");
+
+  // An entry that leaves without a command is ready for that once nothing holds it.
+  a_done_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_ready_q == (valid_q & ~issued & (RAW_WAIT ? ~wait_q : '1) & ~hold_q & done_q))
+  else $error("reorder CAM: completion bits disagree with valid, issued, wait, hold and done");
+
+  a_hold_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ((hold_q | done_q) & ~valid_q) == '0)
+  else $error("reorder CAM: hold or done on an empty position");
 
   a_issued_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -313,6 +326,9 @@ bind sbm_reorder_cam sbm_reorder_cam_chk #(
     .valid_q      (valid_q),
     .ready_q      (ready_q),
     .wait_q       (wait_q),
+    .hold_q       (hold_q),
+    .done_q       (done_q),
+    .done_ready_q (done_ready_q),
     .issued       (issued),
     .issued_by_q  (issued_by_q),
     .free_q       (free_q),

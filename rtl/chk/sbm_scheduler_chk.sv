@@ -29,6 +29,7 @@ module sbm_scheduler_chk
     input logic                                     col_s1_fwd0,
     input logic                                     col_s1_fwd1,
     input logic                                     dir_write_q,
+    input logic         [    DEPTH-1:0]             wq_complete,
     input logic         [ QCOUNT_W-1:0]             rq_count,
     input col_cmd_t     [COL_SLOTS-1:0]             pc_col_cmd,
     input rd_issue_t    [COL_SLOTS-1:0]             pc_rd_issue
@@ -60,6 +61,7 @@ module sbm_scheduler_chk
   // Each search result is looked up in its queue by pointer.
   logic    [COL_SLOTS-1:0]             read_pick;
   logic    [COL_SLOTS-1:0]             write_pick;
+  logic    [COL_SLOTS-1:0]             cpl_pick;  // a write leaving without a command
   logic    [COL_SLOTS-1:0]             fwd_pick;
   logic    [COL_SLOTS-1:0]             dram_pick;
   logic    [COL_SLOTS-1:0]             found;
@@ -74,7 +76,8 @@ module sbm_scheduler_chk
   always_comb begin
     for (int s = 0; s < COL_SLOTS; s++) begin
       read_pick[s]  = col_issue_d[s].valid && !col_issue_d[s].write;
-      write_pick[s] = col_issue_d[s].valid && col_issue_d[s].write;
+      write_pick[s] = col_issue_d[s].valid && col_issue_d[s].write && !col_issue_d[s].fwd;
+      cpl_pick[s]   = col_issue_d[s].valid && col_issue_d[s].write && col_issue_d[s].fwd;
       dram_pick[s]  = col_issue_d[s].valid && !col_issue_d[s].fwd;
       found[s]      = 1'b0;
       found_held[s] = 1'b0;
@@ -87,7 +90,8 @@ module sbm_scheduler_chk
           position[s]   = QIDX_W'(i);
           picked[s]     = rq_view[i];
         end
-        if (write_pick[s] && wq_view[i].valid && wq_view[i].ptr == col_issue_d[s].ptr) begin
+        if ((write_pick[s] || cpl_pick[s]) && wq_view[i].valid &&
+            wq_view[i].ptr == col_issue_d[s].ptr) begin
           found[s]      = 1'b1;
           found_held[s] = wq_held[i];
           position[s]   = QIDX_W'(i);
@@ -146,15 +150,24 @@ module sbm_scheduler_chk
 
     pick_in_queue :
     assert property (@(posedge clk) disable iff (!rst_n)
-        col_issue_d[s].valid |-> found[s] && picked[s].ready && !picked[s].issued);
+        col_issue_d[s].valid && !cpl_pick[s] |-> found[s] && picked[s].ready && !picked[s].issued);
+    if (s == COL_SLOTS - 1) begin : g_completion
+      completion_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cpl_pick[s] |-> cfg.ecc_enable && found[s] && wq_complete[position[s]] &&
+          !picked[s].issued);
+    end else begin : g_no_completion
+      completion_in_last_slot :
+      assert property (@(posedge clk) disable iff (!rst_n) !cpl_pick[s]);
+    end
     pick_not_held :
     assert property (@(posedge clk) disable iff (!rst_n) col_issue_d[s].valid |-> !found_held[s]);
     pick_in_direction :
     assert property (@(posedge clk) disable iff (!rst_n)
-        col_issue_d[s].valid |-> col_issue_d[s].write == dir_write_q);
+        col_issue_d[s].valid && !cpl_pick[s] |-> col_issue_d[s].write == dir_write_q);
     pick_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
-        col_issue_d[s].valid |-> col_issue_d[s].bank == picked[s].bank &&
+        col_issue_d[s].valid && !cpl_pick[s] |-> col_issue_d[s].bank == picked[s].bank &&
         col_issue_d[s].col == picked[s].col && col_issue_d[s].port == picked[s].port &&
         col_issue_d[s].fwd == fwd_pick[s]);
     forward_has_no_precharge :
@@ -214,8 +227,8 @@ module sbm_scheduler_chk
   // HOLD
   hold_stops_columns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pwr_pc_ctrl.hold |-> !col_issue_d[0].valid && !col_issue_d[1].valid &&
-      row_issue_d.cmd != ROW_ACT);
+      pwr_pc_ctrl.hold |-> !(col_issue_d[0].valid && !cpl_pick[0]) &&
+      !(col_issue_d[1].valid && !cpl_pick[1]) && row_issue_d.cmd != ROW_ACT);
 
   // CREDITS
   // The counters are taken down by the issue registers, and the search spends what is left.
@@ -394,6 +407,7 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .col_s1_fwd0      (fwd_s1[0]),
     .col_s1_fwd1      (fwd_s1[1]),
     .dir_write_q      (dir_write_q),
+    .wq_complete      (wq_complete),
     .rq_count         (rq_count),
     .pc_col_cmd       (pc_col_cmd),
     .pc_rd_issue      (pc_rd_issue)

@@ -10,8 +10,11 @@ rtl/sbm_sched_batch.sv
 rtl/sbm_sched_col_pick.sv
 rtl/sbm_sched_issue_pipe.sv
 rtl/sbm_scheduler.sv
+rtl/sbm_regfile_2w2r.sv
+rtl/sbm_rmw_buffer.sv
 rtl/sbm_pc.sv
 rtl/chk/sbm_ram_1r1w_chk.sv
+rtl/chk/sbm_regfile_2w2r_chk.sv
 rtl/chk/sbm_reorder_cam_chk.sv
 rtl/chk/sbm_read_queue_chk.sv
 rtl/chk/sbm_write_queue_chk.sv

@@ -40,6 +40,9 @@ module tb_pc;
   logic                                              pc_refab_ready;
   logic                                              peer_refab_ready;
   pc_event_t                                         pc_events;
+  rmw_fill_t      [   COL_SLOTS-1:0]                 rr_rmw_fill;
+  logic                                              arb_rmw_wait;
+  logic           [             1:0]                 pc_rd_lanes_taken;
 
   sbm_pc #(
       .PC_ID(PC_ID)
@@ -59,6 +62,9 @@ module tb_pc;
       .pc_fwd_data     (pc_fwd_data),
       .rr_tag_credit   (rr_tag_credit),
       .rr_fwd_credit   (rr_fwd_credit),
+      .rr_rmw_fill     (rr_rmw_fill),
+      .arb_rmw_wait    (arb_rmw_wait),
+      .pc_rd_lanes_taken(pc_rd_lanes_taken),
       .pwr_pc_ctrl     (pwr_pc_ctrl),
       .pc_pwr_status   (pc_pwr_status),
       .pc_refab_ready  (pc_refab_ready),
@@ -218,6 +224,8 @@ module tb_pc;
     wr_insert = '0;
     rr_tag_credit = '0;
     rr_fwd_credit = '0;
+    rr_rmw_fill = '0;
+    arb_rmw_wait = 1'b0;
     pwr_pc_ctrl = '{hold: 1'b0, close_all: 1'b0, refresh_stop: 1'b1, refresh_restart: 1'b0};
     requests.delete();
     read_backlog.delete();

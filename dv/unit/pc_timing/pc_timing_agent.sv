@@ -43,30 +43,40 @@ module pc_timing_agent
           refresh_restart: restart
       };
   pc_event_t pc_events;
+  rmw_fill_t [COL_SLOTS-1:0] rr_rmw_fill;
+  logic arb_rmw_wait;
+  logic [1:0] pc_rd_lanes_taken;
+
+  // ECC stays off here, so no RMW work reaches the queues.
+  assign rr_rmw_fill  = '0;
+  assign arb_rmw_wait = 1'b0;
 
   sbm_pc #(
       .PC_ID(PC_ID)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg             (cfg),
-      .rd_insert       (rd_insert),
-      .wr_insert       (wr_insert),
-      .rd_pend_tag     ('0),
-      .wr_pend_tag     ('0),
-      .pc_queue_credit (pc_queue_credit),
-      .pc_row_cmd      (pc_row_cmd),
-      .pc_col_cmd      (pc_col_cmd),
-      .pc_wrdata       (pc_wrdata),
-      .pc_rd_issue     (pc_rd_issue),
-      .pc_fwd_data     (pc_fwd_data),
-      .rr_tag_credit   (rr_tag_credit),
-      .rr_fwd_credit   (rr_fwd_credit),
-      .pwr_pc_ctrl     (pwr_pc_ctrl),
-      .pc_pwr_status   (pc_pwr_status),
-      .pc_refab_ready  (pc_refab_ready),
-      .peer_refab_ready(peer_refab_ready),
-      .pc_events       (pc_events)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .rd_insert        (rd_insert),
+      .wr_insert        (wr_insert),
+      .rd_pend_tag      ('0),
+      .wr_pend_tag      ('0),
+      .pc_queue_credit  (pc_queue_credit),
+      .pc_row_cmd       (pc_row_cmd),
+      .pc_col_cmd       (pc_col_cmd),
+      .pc_wrdata        (pc_wrdata),
+      .pc_rd_issue      (pc_rd_issue),
+      .pc_fwd_data      (pc_fwd_data),
+      .rr_tag_credit    (rr_tag_credit),
+      .rr_fwd_credit    (rr_fwd_credit),
+      .rr_rmw_fill      (rr_rmw_fill),
+      .arb_rmw_wait     (arb_rmw_wait),
+      .pc_rd_lanes_taken(pc_rd_lanes_taken),
+      .pwr_pc_ctrl      (pwr_pc_ctrl),
+      .pc_pwr_status    (pc_pwr_status),
+      .pc_refab_ready   (pc_refab_ready),
+      .peer_refab_ready (peer_refab_ready),
+      .pc_events        (pc_events)
   );
 
   // STATE OF THE AGENT

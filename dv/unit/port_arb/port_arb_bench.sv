@@ -64,11 +64,17 @@ module port_arb_bench
       .req_payload     (req_payload),
       .req_qos         (req_qos),
       .req_urgent      (req_urgent),
+      .req_rmw         ('0),
       .arb_grant       (arb_grant),
+      .scrub_req       ('0),
+      .arb_scrub_grant (),
+      .arb_lanes_taken (2'd0),
+      .arb_rmw_wait    (),
       .queue_credit    (queue_credit),
       .arb_lane_valid  (arb_lane_valid),
       .arb_lane_port   (arb_lane_port),
-      .arb_lane_payload(arb_lane_payload)
+      .arb_lane_payload(arb_lane_payload),
+      .arb_lane_scrub  ()
   );
 
   function automatic void check(input bit ok, input string what);

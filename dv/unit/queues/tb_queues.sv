@@ -32,12 +32,21 @@ module tb_queues;
   logic        [             1:0]                 wq_wbuf_odd_credit;
   logic        [    QCOUNT_W-1:0]                 rq_count;
   logic        [    QCOUNT_W-1:0]                 wq_count;
+  logic                                           ecc_enable;
+  logic        [ QUEUE_DEPTH-1:0]                 wq_complete;
+  rmw_fill_t   [   COL_SLOTS-1:0]                 rr_rmw_fill;
+  logic        [   COL_SLOTS-1:0]                 sched_rmw_free;
+  logic        [   COL_SLOTS-1:0][ RMW_IDX_W-1:0] sched_rmw_free_entry;
+  rmw_insert_t [INSERT_LANES-1:0]                 wq_rmw_insert;
+  logic        [             1:0]                 wq_rmw_lanes;
+  logic        [             1:0]                 wq_rmw_credit;
 
   sbm_read_queue u_rq (
       .clk              (clk),
       .rst_n            (rst_n),
       .rd_insert        (rd_insert),
       .wq_raw_resp      (wq_raw_resp),
+      .wq_rmw_insert    (wq_rmw_insert),
       .rq_fwd_pin       (rq_fwd_pin),
       .rq_raw_wait      (),
       .wq_wr_tag        (wq_wr_tag),
@@ -52,26 +61,34 @@ module tb_queues;
   );
 
   sbm_write_queue u_wq (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .wr_insert          (wr_insert),
-      .rd_insert          (rd_insert),
-      .wq_raw_resp        (wq_raw_resp),
-      .rq_fwd_pin         (rq_fwd_pin),
-      .wq_wr_tag          (wq_wr_tag),
-      .timing_bank_ready  (timing_bank_ready),
-      .policy_hit_update  (policy_hit_update),
-      .policy_bypass_inc  (policy_bypass_inc),
-      .sched_col_issue    (col_issue),
-      .wq_view            (wq_view),
-      .wq_issue           (wq_issue),
-      .sched_wbuf_read    (sched_wbuf_read),
-      .wq_wbuf_data       (wq_wbuf_data),
-      .wq_wbuf_strb       (wq_wbuf_strb),
-      .wq_credit          (wq_credit),
-      .wq_wbuf_even_credit(wq_wbuf_even_credit),
-      .wq_wbuf_odd_credit (wq_wbuf_odd_credit),
-      .wq_count           (wq_count)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ecc_enable          (ecc_enable),
+      .wr_insert           (wr_insert),
+      .rd_insert           (rd_insert),
+      .wq_raw_resp         (wq_raw_resp),
+      .rq_fwd_pin          (rq_fwd_pin),
+      .wq_wr_tag           (wq_wr_tag),
+      .timing_bank_ready   (timing_bank_ready),
+      .policy_hit_update   (policy_hit_update),
+      .policy_bypass_inc   (policy_bypass_inc),
+      .sched_col_issue     (col_issue),
+      .wq_view             (wq_view),
+      .wq_issue            (wq_issue),
+      .sched_wbuf_read     (sched_wbuf_read),
+      .wq_wbuf_data        (wq_wbuf_data),
+      .wq_wbuf_strb        (wq_wbuf_strb),
+      .wq_credit           (wq_credit),
+      .wq_wbuf_even_credit (wq_wbuf_even_credit),
+      .wq_wbuf_odd_credit  (wq_wbuf_odd_credit),
+      .wq_count            (wq_count),
+      .wq_complete         (wq_complete),
+      .rr_rmw_fill         (rr_rmw_fill),
+      .sched_rmw_free      (sched_rmw_free),
+      .sched_rmw_free_entry(sched_rmw_free_entry),
+      .wq_rmw_insert       (wq_rmw_insert),
+      .wq_rmw_lanes        (wq_rmw_lanes),
+      .wq_rmw_credit       (wq_rmw_credit)
   );
 
   initial clk = 1'b0;
@@ -199,12 +216,15 @@ module tb_queues;
 
   // STIMULUS REQUESTS FOR THE NEXT EDGE
   task automatic clear_inputs();
-    rd_insert         = '0;
-    wr_insert         = '0;
-    col_issue         = '0;
-    sched_wbuf_read   = '0;
-    policy_hit_update = '0;
-    policy_bypass_inc = '0;
+    rd_insert            = '0;
+    wr_insert            = '0;
+    col_issue            = '0;
+    sched_wbuf_read      = '0;
+    policy_hit_update    = '0;
+    policy_bypass_inc    = '0;
+    rr_rmw_fill          = '0;
+    sched_rmw_free       = '0;
+    sched_rmw_free_entry = '0;
     foreach (rd_lane_id[l]) rd_lane_id[l] = NONE;
     foreach (wr_lane_id[l]) wr_lane_id[l] = NONE;
     foreach (rd_pick_id[k]) rd_pick_id[k] = NONE;
@@ -969,6 +989,7 @@ module tb_queues;
     foreach (rd_lane_prev[l]) rd_lane_prev[l] = NONE;
     foreach (wr_issue_expect[k]) wr_issue_expect[k] = NONE;
     timing_bank_ready = '0;
+    ecc_enable = 1'b0;
     clear_inputs();
 
     rst_n = 1'b0;
