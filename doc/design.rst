@@ -496,11 +496,129 @@ Array                     Per PC         Implementation
 Write data buffer         128 x 288      2 copies x 2 banks of 64 x 288, 1R1W macros
 Read return buffer        256 x 256      4 port banks of 64 x 256, 1R1W macros
 Forward data buffer       16 x 256       Flops, 2W2R register-file wrapper
-Read queue payload        64 x 13        4 copies (2 lanes x 2 issue slots), RAM wrapper
-Write queue payload       64 x 6         8 copies (2 lanes x 4 read ports), RAM wrapper
+Read queue payload        64 x 18        4 copies (2 lanes x 2 issue slots), RAM wrapper
+Write queue payload       64 x 6         12 copies (2 lanes x 6 read ports), RAM wrapper
+Write queue RMW fields    64 x 5         4 copies (2 lanes x 2 issue slots), RAM wrapper
 Masks, lists              under 4 Kbit   Flops
 ========================  =============  ================================================
 
 Arrays behind the RAM wrapper that hold over 4,096 bits map onto register-file macros of the PDK
 in synthesis (define ``SBM_SYNTH_MACROS``), and smaller ones stay in flops. A simulation model of
 each macro is kept with the RTL.
+
+Read-modify-write control
+-------------------------
+
+With ECC on, the queues, the arbiters and the scheduler carry out the ordering rules of the
+specification (section Ordering with ECC on). Every rule below is gated by ``cfg.ecc_enable``, and
+with ECC off each gate leaves the logic of release 1.0 cycle for cycle.
+
+Write classes
+~~~~~~~~~~~~~
+
+The write queue sorts each insert into one of four classes from its strobes and the lane's scrub
+flag:
+
+==========  ==================  ==========  ==============================================
+Class       RMW entry and read  Hold        Leaves by
+==========  ==================  ==========  ==============================================
+Full        no                  no          a column write
+Partial     yes                 old data    a column write that merges the old data
+No strobes  no                  no          completion, no DRAM access
+Scrub       yes                 old data    completion when clean or UE, write-back on a CE
+==========  ==================  ==========  ==============================================
+
+The CAM entry carries three more bits. ``wait`` is the WAW wait, set at insert with the pointer of
+the youngest unissued write to the block (the lane 0 write of the cycle included for lane 1) and
+cleared by the tag of the issue registers, in the insert cycle too. ``hold`` waits for the old
+data and is cleared by ``rr_rmw_fill`` for the entry's RMW buffer entry, which the CAM stores as a
+key. ``done`` marks a write that leaves without a write: it is set for a no-strobe write and a
+scrub at insert and cleared when a scrub's old data hold a CE. An entry is ready for the column
+search with none of the three set, and ready to complete with ``done`` alone. Both are registered
+bits of the view, so the search still reads flops only.
+
+The same lookup over the stale marks that serves host reads finds the WAW wait and the source of
+the RMW read, keyed by the write lane's own block. Because writes of one block leave in queue order,
+the unissued write without a stale mark is the youngest one.
+
+RMW entries and reads
+~~~~~~~~~~~~~~~~~~~~~
+
+The write queue keeps the free list of the 8 RMW entries. Lane 0 takes the lowest free entry and
+lane 1 the highest. An entry is freed when its write's data leave the write-data line, or when a
+completion passes through the line, and the queue hands the credit back in the same cycle. The
+write arbiter keeps the matching credit count. A port asks with ``req_rmw`` for a partial write,
+and two such writes are granted together only with two credits.
+
+The RMW read of a write inserted in cycle t enters the read queue in cycle t+1, on the first read
+lanes, with the lookup result of cycle t registered. The read arbiter learns in cycle t how many
+lanes the RMW reads take (``pc_rd_lanes_taken``) and grants only the lanes left, so a host read
+granted for lane 0 may enter on lane 1 behind an RMW read. A tag broadcast of cycle t reaches the
+RMW read through the read queue's registered tags in t+1, and the forward pin and source slot
+follow in t+2 as for a host read. We chose the cycle after the write for every RMW read because it
+needs no stall of the read lanes, and the lookup of cycle t sees exactly the writes older than the
+write.
+
+With ECC on, the read arbiter grants a host read only while more than 8 entries are free after the
+RMW reads of the next cycle, so the read queue never holds more than 56 host reads and an RMW read
+always finds an entry.
+
+Completions
+~~~~~~~~~~~
+
+The scheduler searches the write queue's completion-ready bits for the oldest one, beside the
+column search. A completion takes column slot 1 of the issue registers as a write with the forward
+bit set, which every unit reads as no DRAM command. In that cycle the column search may fill slot
+0 only. The completion marks its entry issued and broadcasts its tag like a write, so the RAW and
+WAW waits on it are released, and it goes in either batch direction. It then passes the write-data
+line of slot 1 without data: a no-strobe write releases its write-buffer slot through a buffer
+read, and a scrub frees its RMW entry. Completions are not held back by the power sequencer's hold,
+because they issue nothing.
+
+At the write's buffer read, the issue pipeline presents the RMW entry to ``sbm_rmw_buffer`` with
+``sched_rmw_read``, and the write data, strobes and poison bits come back from the buffer in the
+next cycle, aligned with the write-buffer data. A scrub write-back reads no write-buffer slot.
+
+Batching
+~~~~~~~~
+
+``sbm_sched_batch`` takes a bit per write-queue entry that is ready and not in the issue
+registers, and counts up to three of them. With ECC on, a write batch of any kind starts only with
+an issuable write, and a batch ends when the picks of the cycle would leave none. The RMW kind
+starts after the idle trigger when the write arbiter reports a partial write or a due scrub
+without an RMW credit (``arb_rmw_wait``, registered), and ends when it no longer does. Completions
+count in the unissued-write level but not in the length of a write batch.
+
+Scrub inserts
+~~~~~~~~~~~~~
+
+The write arbiter grants the scrub request after the ports, in a lane that no port took, with a
+write-queue credit and an RMW credit. A scrub that has lost to port grants in 8 cycles lowers the
+port budget of the next cycle by one, the same age limit that promotes a waiting port. The scrub's lane carries a ``wr_access_t`` with strobes zero
+and sets ``wr_insert.scrub``. It takes no write-buffer slot, so the queue leaves the slot free list
+alone and the checker leaves the lane out of the parity rule.
+
+Checkers
+~~~~~~~~
+
+The bound checkers assert the invariants of this section:
+
+- every RMW entry is exactly one of free, held by a queued write, or issued with its data to go,
+- old data arrive once, for an entry whose write waits for them, and no write leaves before them,
+- a write or completion never passes an older unissued write to its block,
+- a completion takes slot 1 and names an entry that is ready to complete,
+- RMW reads take the first lanes, no host read is granted a lane they take, and an RMW read never
+  finds the read queue full,
+- the arbiters never grant more RMW entries or queue entries than they hold credits for.
+
+Tests
+~~~~~
+
+``dv/unit/rmw_queues`` runs both queues with ECC on against its own model of the ordering rules:
+the same-cycle lane cases (M7, M8, M11), RMW reads and writes inserted in the cycle their source
+issues (M9, M10), a no-strobe write between a full write and a read (R24), clean and corrected
+scrubs, the lane order of RMW and host reads, and random rounds of every write class on two blocks.
+It checks the RMW lanes, each RMW read's lookup, the ready and completion bits of every entry, the
+read queue order and the issue payloads. The other unit testbenches run with ECC off and are
+unchanged in what they check.
+

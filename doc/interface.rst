@@ -646,6 +646,10 @@ pseudo-channel.
   write is therefore younger than its RMW read.
 - The read queue holds at most 64 - 8 = 56 host reads, so an RMW read always finds a free entry and
   never stalls.
+- A due scrub enters through the write arbiter of its pseudo-channel, in a cycle in which fewer than
+  two port writes are granted and a write-queue entry and an RMW buffer entry are free. A scrub that
+  has waited through 8 cycles with port grants takes the place of one port grant, so writes on
+  every port cannot hold it off.
 - The RMW read of write W sees exactly the writes to the block that are older than W. Its RAW
   lookup takes the youngest unissued write to the block that is older than W, including the write on
   insert lane 0 of W's own cycle when W is on lane 1. It never matches W or a younger write. In the
