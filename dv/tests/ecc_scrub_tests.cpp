@@ -392,7 +392,8 @@ class EccScrubBehindFullWrite : public EccScrubTest {
       wait_for(h, [&] { return returned(again); }, 20000, "read after the partial write");
 
       // The scrub of X falls due between the reads of its neighbours in the walk
-      cycles(h, 3 * interval_);
+      uint64_t end = h.cycle() + 4 * interval_;
+      while (!scrub_.seen.count(scrub_location(pc, step + 1)) && h.cycle() < end) cycles(h, 1);
       auto before = scrub_.seen.find(scrub_location(pc, step - 1));
       auto after = scrub_.seen.find(scrub_location(pc, step + 1));
       if (before != scrub_.seen.end() && after != scrub_.seen.end() && full_issued_) {
