@@ -20,11 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fire_write'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fwd_s1'*"
 
-// The RMW fills and the scrub requests go to the pseudo-channels and write arbiters, whose ports
-// for them are not yet connected.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_top.sv" -match "*'rr_rmw_fill'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_top.sv" -match "*'scrub_req'*"
-
 // ECC_CTRL.EN and the init table's ECC mode bit load the static ecc_enable input at the clock edges
 // in reset, because their reset value is an input.
 lint_off -rule SYNCASYNCNET -file "*rtl/sbm_rst_sync.sv" -match "*sync_q*"
