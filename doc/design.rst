@@ -535,9 +535,9 @@ Tests
   syndromes and flags computed in the testbench.
 - ``formal/ecc`` proves the same properties for every word and error pattern (see the proofs'
   README).
-- ``dv/unit/ecc_wrdata`` drives random burst streams with random ECC on and off, injections and a
-  reset in mid-stream, and checks every mask lane against its own encoder and its own record of
-  which burst took each injection.
+- ``dv/unit/ecc_wrdata`` drives random burst streams with random ECC on and off, injections,
+  poisoned words and a reset in mid-stream, and checks every mask lane against its own encoder
+  (XOR 0x03 for a poisoned word) and its own record of which burst took each injection.
 - ``dv/unit/regs`` checks the ECC registers, the log, the counters, ``irq`` and the EN lock, with
   ``ecc_enable`` low and high, and SCRUB_INTERVAL, CNT_SCRUB and CNT_SCRUB_WB against its own
   count of random scrub events.
@@ -550,23 +550,11 @@ Tests
 - ``dv/unit/scrub`` checks every cycle of the request, its block and ``scrub_due`` against a model
   of the pace and the walk (column, bank and row from the grant count), under random intervals,
   grant delays, pauses, ECC off, interval 0 and a reset.
-- ``dv/unit/ecc_wrdata`` also poisons random words and expects the encoding XOR 0x03.
 - ``dv/unit/init_power`` wakes power-down with a waiting scrub, checks that a waiting scrub keeps
   power-down from being entered, and checks the pause in every cycle.
 
-Every top-level test runs with ``ecc_enable`` low. No top-level test runs with ECC on yet, because
-the DRAM model does not store check bits yet.
-
-Not yet built
-~~~~~~~~~~~~~
-
-The pseudo-channel side of read-modify-write is not in this tree: the RMW admission, the RMW read
-and its lookups, the WAW wait, completions without a DRAM access, the RMW batch trigger, the scrub
-requester of the write arbiter and the instance of ``sbm_rmw_buffer`` in ``sbm_pc``. Until then
-``sbm_top`` ties the scrub grants and the scrub flags of the write insert lanes low and leaves
-``rr_rmw_fill`` and the scrub requests unconnected, with lint waivers that say so. With ECC on, a
-partial write therefore still writes all 32 bytes with check bits of whatever the write buffer
-holds in the bytes whose strobes are clear, and no scrub is ever granted.
+The top-level tests named ``ecc_*`` run with ECC on, against a DRAM model that stores the check
+bits and checks them on every write. The other top-level tests run with ``ecc_enable`` low.
 
 RAMs
 ----
