@@ -314,7 +314,6 @@ module sbm_top
     logic [INSERT_LANES-1:0]                             wr_lane_valid;
     logic [INSERT_LANES-1:0][PORT_W-1:0]                 wr_lane_port;
     logic [INSERT_LANES-1:0][WR_PAYLOAD_W-1:0]           wr_lane_payload;
-    logic [INSERT_LANES-1:0]                             wr_lane_scrub;
     pend_tag_t [PEND_TAGS-1:0]                           rd_pend_tag;
     pend_tag_t [PEND_TAGS-1:0]                           wr_pend_tag;
 
