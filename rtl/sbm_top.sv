@@ -300,6 +300,7 @@ module sbm_top
     logic [NUM_PORTS-1:0][AXI_QOS_W-1:0]                 wr_req_qos;
     logic [NUM_PORTS-1:0]                                wr_req_urgent;
     logic [NUM_PORTS-1:0]                                wr_req_rmw;
+    logic [INSERT_LANES-1:0]                             wr_lane_scrub;
     logic                                                wr_arb_rmw_wait;
     logic [1:0]                                          pc_rd_lanes_taken;
     // A read arbiter has no scrub and needs no RMW entries.
