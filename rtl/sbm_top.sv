@@ -308,7 +308,6 @@ module sbm_top
     logic                                                rd_scrub_grant;
     logic                                                rd_arb_rmw_wait;
     logic [INSERT_LANES-1:0]                             rd_lane_scrub;
-    logic                                                wr_scrub_grant;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [INSERT_LANES-1:0]                             rd_lane_valid;
     logic [INSERT_LANES-1:0][PORT_W-1:0]                 rd_lane_port;
@@ -316,7 +315,6 @@ module sbm_top
     logic [INSERT_LANES-1:0]                             wr_lane_valid;
     logic [INSERT_LANES-1:0][PORT_W-1:0]                 wr_lane_port;
     logic [INSERT_LANES-1:0][WR_PAYLOAD_W-1:0]           wr_lane_payload;
-    logic [INSERT_LANES-1:0]                             wr_lane_scrub;
     pend_tag_t [PEND_TAGS-1:0]                           rd_pend_tag;
     pend_tag_t [PEND_TAGS-1:0]                           wr_pend_tag;
 
@@ -380,8 +378,8 @@ module sbm_top
         .req_urgent       (wr_req_urgent),
         .req_rmw          (wr_req_rmw),
         .arb_grant        (wr_arb_grant[c]),
-        .scrub_req        ('0),
-        .arb_scrub_grant  (wr_scrub_grant),
+        .scrub_req        (scrub_req[c]),
+        .arb_scrub_grant  (arb_scrub_grant[c]),
         .arb_lanes_taken  (2'd0),
         .arb_rmw_wait     (wr_arb_rmw_wait),
         .queue_credit     (pc_queue_credit[c]),
@@ -390,10 +388,6 @@ module sbm_top
         .arb_lane_payload (wr_lane_payload),
         .arb_lane_scrub   (wr_lane_scrub)
     );
-
-    // The write arbiter does not take the scrub requester yet, so no scrub is granted
-    assign arb_scrub_grant[c] = 1'b0;
-    assign wr_lane_scrub      = '0;
 
     // Lane payloads to queue inserts
     for (genvar l = 0; l < INSERT_LANES; l++) begin : g_lane
@@ -438,7 +432,7 @@ module sbm_top
         .pc_fwd_data        (pc_fwd_data[c]),
         .rr_tag_credit      (rr_tag_credit[c]),
         .rr_fwd_credit      (rr_fwd_credit[c]),
-        .rr_rmw_fill        ('0),
+        .rr_rmw_fill        (rr_rmw_fill[c]),
         .arb_rmw_wait       (wr_arb_rmw_wait),
         .pc_rd_lanes_taken  (pc_rd_lanes_taken),
         .pwr_pc_ctrl        (pwr_pc_ctrl),
