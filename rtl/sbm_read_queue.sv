@@ -249,9 +249,10 @@ module sbm_read_queue
     end
   end
 
-  // The pin leaves with the source slot, one cycle after the insert.
+  // The pin leaves with the source slot, one cycle after the insert. The write queue pins the
+  // source of an RMW read itself.
   for (genvar l = 0; l < INSERT_LANES; l++) begin : g_pin
-    assign rq_fwd_pin[l] = '{valid: lane_fwd_q[l], slot: lane_wbuf_slot[l]};
+    assign rq_fwd_pin[l] = '{valid: lane_fwd_q[l] && !lane_rmw_q[l], slot: lane_wbuf_slot[l]};
   end
 
   // ISSUE

@@ -492,6 +492,26 @@ module sbm_write_queue
     end
   end
 
+  // A forwarding RMW read pins its source slot here, one cycle after its lookup as a host read
+  // does, because its source may issue in the lookup cycle and send its data in the next. The
+  // read queue raises no pin for it.
+  fwd_pin_t [INSERT_LANES-1:0] rmw_pin;
+
+  for (genvar m = 0; m < INSERT_LANES; m++) begin : g_rmw_pin
+    assign rmw_pin[m] = '{
+            valid: rmw_insert_q[m].valid && rmw_insert_q[m].raw.match && rmw_insert_q[m].raw.full,
+            slot:
+            rmw_lane0_slot_q[m]
+            ?
+            lane0_slot_q
+            :
+            WBUF_SLOT_W
+            '(
+            read_slot[RMW_PORT+32'(rmw_src_q[m])]
+            )
+        };
+  end
+
   // ISSUE
   logic [COL_SLOTS-1:0]             issue_valid_q;
   logic [COL_SLOTS-1:0][PORT_W-1:0] issue_port_q;
@@ -539,7 +559,7 @@ module sbm_write_queue
   logic [SLOTS-1:0]                  slot_freed;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    logic [1:0] pins;
+    logic [2:0] pins;
     logic [1:0] forwards;
     logic       send;
 
@@ -548,7 +568,8 @@ module sbm_write_queue
       forwards = '0;
       send     = 1'b0;
       for (int unsigned l = 0; l < INSERT_LANES; l++) begin
-        pins = pins + {1'b0, rq_fwd_pin[l].valid && rq_fwd_pin[l].slot == WBUF_SLOT_W'(s)};
+        pins = pins + 3'(rq_fwd_pin[l].valid && rq_fwd_pin[l].slot == WBUF_SLOT_W'(s));
+        pins = pins + 3'(rmw_pin[l].valid && rmw_pin[l].slot == WBUF_SLOT_W'(s));
       end
       for (int unsigned k = 0; k < COL_SLOTS; k++) begin
         if (sched_wbuf_read[k].valid && sched_wbuf_read[k].slot == WBUF_SLOT_W'(s)) begin

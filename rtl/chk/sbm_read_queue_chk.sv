@@ -34,7 +34,9 @@ module sbm_read_queue_chk
     if (!rst_n) begin
       fwd_q <= '0;
     end else begin
-      for (int unsigned l = 0; l < INSERT_LANES; l++) fwd_q[l] <= lane_valid[l] && lane_fwd[l];
+      for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+        fwd_q[l] <= lane_valid[l] && lane_fwd[l] && !lane_rmw[l];
+      end
     end
   end
 

@@ -37,7 +37,8 @@ module sbm_write_queue_chk
     input rmw_fill_t  [   COL_SLOTS-1:0]                 rr_rmw_fill,
     input logic       [   COL_SLOTS-1:0]                 sched_rmw_free,
     input logic       [   COL_SLOTS-1:0][ RMW_IDX_W-1:0] sched_rmw_free_entry,
-    input logic       [       DEPTH-1:0]                 cam_done
+    input logic       [       DEPTH-1:0]                 cam_done,
+    input fwd_pin_t   [INSERT_LANES-1:0]                 rmw_pin
 );
 
   logic [DEPTH-1:0][BANK_W+ROW_W+COL_W-1:0] block;
@@ -138,7 +139,9 @@ module sbm_write_queue_chk
         sched_wbuf_read[k].valid && sched_wbuf_read[k].forward |->
         fwd_count_q[sched_wbuf_read[k].slot[SLOT_W-1:0]] != '0 || (rq_fwd_pin[0].valid
         && rq_fwd_pin[0].slot == sched_wbuf_read[k].slot) || (rq_fwd_pin[1].valid
-        && rq_fwd_pin[1].slot == sched_wbuf_read[k].slot))
+        && rq_fwd_pin[1].slot == sched_wbuf_read[k].slot) || (rmw_pin[0].valid
+        && rmw_pin[0].slot == sched_wbuf_read[k].slot) || (rmw_pin[1].valid
+        && rmw_pin[1].slot == sched_wbuf_read[k].slot))
     else
       $error(
           "write queue: forward read of slot %0d with no pending forward", sched_wbuf_read[k].slot
@@ -162,6 +165,15 @@ module sbm_write_queue_chk
       $error(
           "write queue: forward pin on slot %0d, which no unissued write held", rq_fwd_pin[l].slot
       );
+
+    // An RMW pin follows its lookup by one cycle, like a host pin, and may name the lane 0 write
+    // of the lookup cycle, queued since.
+    a_rmw_pin_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rmw_pin[l].valid |-> queued_slots[rmw_pin[l].slot[SLOT_W-1:0]]
+        && (unissued_slots_q[rmw_pin[l].slot[SLOT_W-1:0]]
+            || unissued_slots[rmw_pin[l].slot[SLOT_W-1:0]]))
+    else $error("write queue: RMW pin on slot %0d, which no unissued write held", rmw_pin[l].slot);
   end
 
   logic [1:0][BANK_SLOTS-1:0] slot_free_prev_q;
@@ -471,6 +483,7 @@ bind sbm_write_queue sbm_write_queue_chk #(
     .rr_rmw_fill         (rr_rmw_fill),
     .sched_rmw_free      (sched_rmw_free),
     .sched_rmw_free_entry(sched_rmw_free_entry),
-    .cam_done            (cam_done)
+    .cam_done            (cam_done),
+    .rmw_pin             (rmw_pin)
 );
 /* verilator lint_on SYNCASYNCNET */
