@@ -407,11 +407,14 @@ module sbm_scheduler
   // COMPLETIONS
   // A write that leaves without a DRAM write takes column slot 1 with no command, in a batch of
   // either direction, and the column search leaves that slot free in its cycle.
-  logic [ DEPTH-1:0] cpl_elig;
-  logic [ DEPTH-1:0] cpl_below;
-  logic [ DEPTH-1:0] cpl_first;
-  logic              cpl_valid;
-  logic [QIDX_W-1:0] cpl_ptr;
+  logic  [ DEPTH-1:0] cpl_elig;
+  logic  [ DEPTH-1:0] cpl_below;
+  logic  [ DEPTH-1:0] cpl_first;
+  logic               cpl_valid;
+  logic  [QIDX_W-1:0] cpl_ptr;
+  logic  [PORT_W-1:0] cpl_port;
+  bank_t              cpl_bank;
+  col_t               cpl_col;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -424,8 +427,16 @@ module sbm_scheduler
     cpl_first = cpl_elig & ~(cpl_below << 1);
     cpl_valid = |cpl_elig;
     cpl_ptr   = '0;
+    cpl_port  = '0;
+    cpl_bank  = '0;
+    cpl_col   = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (cpl_first[i]) cpl_ptr = cpl_ptr | wq_view[i].ptr;
+      if (cpl_first[i]) begin
+        cpl_ptr  = cpl_ptr | wq_view[i].ptr;
+        cpl_port = cpl_port | wq_view[i].port;
+        cpl_bank = cpl_bank | wq_view[i].bank;
+        cpl_col  = cpl_col | wq_view[i].col;
+      end
     end
   end
 
@@ -534,9 +545,9 @@ module sbm_scheduler
             write: 1'b1,
             fwd: 1'b1,
             ptr: cpl_ptr,
-            port: '0,
-            bank: '0,
-            col: '0,
+            port: cpl_port,
+            bank: cpl_bank,
+            col: cpl_col,
             ap: 1'b0
         };
       end

@@ -536,9 +536,11 @@ module sbm_page_policy_chk
           ref_matches[s]
       );
 
+    // A write with the forward bit set leaves the write queue without a command (ECC on).
     issue_entry_queued :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_col_issue[s].valid && ref_found[s]
+        sched_col_issue[s].valid && !(sched_col_issue[s].write && sched_col_issue[s].fwd) &&
+        ref_found[s]
         |-> !ref_named_entry[s].issued && ref_named_entry[s].bank == sched_col_issue[s].bank &&
         ref_named_entry[s].fwd == sched_col_issue[s].fwd);
 

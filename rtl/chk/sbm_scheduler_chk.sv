@@ -205,9 +205,12 @@ module sbm_scheduler_chk
   two_reads_two_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_pick[0] && read_pick[1] |-> picked[0].port != picked[1].port);
+
+  // A completion beside a read names a write-queue pointer, which may equal the read's.
   two_picks_two_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
-      col_issue_d[0].valid && col_issue_d[1].valid |-> col_issue_d[0].ptr != col_issue_d[1].ptr);
+      col_issue_d[0].valid && col_issue_d[1].valid && col_issue_d[0].write == col_issue_d[1].write
+      |-> col_issue_d[0].ptr != col_issue_d[1].ptr);
 
   // ROW COMMANDS
   // One refresh is issued once: the request still shows it for a cycle after its issue.
