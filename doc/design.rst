@@ -636,10 +636,12 @@ The RMW read of a write inserted in cycle t enters the read queue in cycle t+1, 
 lanes, with the lookup result of cycle t registered. The read arbiter learns in cycle t how many
 lanes the RMW reads take (``pc_rd_lanes_taken``) and grants only the lanes left, so a host read
 granted for lane 0 may enter on lane 1 behind an RMW read. A tag broadcast of cycle t reaches the
-RMW read through the read queue's registered tags in t+1, and the forward pin and source slot
-follow in t+2 as for a host read. We chose the cycle after the write for every RMW read because it
-needs no stall of the read lanes, and the lookup of cycle t sees exactly the writes older than the
-write.
+RMW read through the read queue's registered tags in t+1. A forwarding RMW read pins its source
+slot in t+1, one cycle after its lookup as a host read does, and the write queue raises that pin
+itself, because the read queue would see the slot only in t+2 and the source may send its data in
+t+1. The read queue's payload takes the slot in t+2. We chose the cycle after the write for every
+RMW read because it needs no stall of the read lanes, and the lookup of cycle t sees exactly the
+writes older than the write.
 
 With ECC on, the read arbiter grants a host read only while more than 8 entries are free after the
 RMW reads of the next cycle, so the read queue never holds more than 56 host reads and an RMW read
