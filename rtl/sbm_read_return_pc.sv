@@ -75,6 +75,11 @@ module sbm_read_return_pc
   logic [TAG_COUNT_W-1:0] tag_count_q;
   logic tag_push;
   logic tag_pop;
+  tag_t [COL_SLOTS-1:0] tag_head_q;
+  tag_t [COL_SLOTS-1:0] tag_head_d;
+  logic tag_head_load;
+  tag_t [COL_SLOTS-1:0] tag_second;  // entry behind the head, with this cycle's write
+  logic [TAG_PTR_W-1:0] tag_second_ptr;
   rd_issue_t [COL_SLOTS-1:0] tag_head;
 
   assign tag_push = pc_rd_issue[0].valid || pc_rd_issue[1].valid;
@@ -92,10 +97,10 @@ module sbm_read_return_pc
             col: pc_rd_issue[l].col
         };
     assign tag_head[l] = '{
-            valid: tag_mem_q[tag_rd_ptr_q][l].valid,
-            fwd: tag_mem_q[tag_rd_ptr_q][l].fwd,
-            port: tag_mem_q[tag_rd_ptr_q][l].port,
-            slot: tag_mem_q[tag_rd_ptr_q][l].slot,
+            valid: tag_head_q[l].valid,
+            fwd: tag_head_q[l].fwd,
+            port: tag_head_q[l].port,
+            slot: tag_head_q[l].slot,
             bank: tag_addr_mem_q[tag_rd_ptr_q][l].bank,
             row: tag_addr_mem_q[tag_rd_ptr_q][l].row,
             col: tag_addr_mem_q[tag_rd_ptr_q][l].col
@@ -106,6 +111,25 @@ module sbm_read_return_pc
     if (tag_push) begin
       tag_mem_q[tag_wr_ptr_q] <= tag_in;
       tag_addr_mem_q[tag_wr_ptr_q] <= tag_addr_in;
+    end
+  end
+
+  // HEAD REGISTER
+  // The head entry is held in flops, loaded at the same edge as the array, so that the pop, the
+  // fill notice and the ports' cut-through picks start from a register and not from the read
+  // mux of the array. It always equals the array entry at the read pointer.
+  assign tag_second_ptr = tag_rd_ptr_q + TAG_PTR_W'(1);
+  assign tag_second = (tag_push && tag_wr_ptr_q == tag_second_ptr) ?
+      tag_in : tag_mem_q[tag_second_ptr];
+
+  assign tag_head_load = tag_pop || (tag_push && tag_wr_ptr_q == tag_rd_ptr_q);
+  assign tag_head_d = tag_pop ? tag_second : tag_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_head_q <= '0;
+    end else if (tag_head_load) begin
+      tag_head_q <= tag_head_d;
     end
   end
 

@@ -20,6 +20,7 @@ module sbm_read_return_pc_chk
     input logic                         tag_push,
     input logic                         tag_pop,
     input rd_issue_t [   COL_SLOTS-1:0] tag_head,
+    input logic                         tag_head_match,    // head register equals the array head
     input logic      [ FWD_COUNT_W-1:0] fwd_count,
     input logic      [             1:0] fwd_push_count,
     input logic      [             1:0] fwd_pop_count,
@@ -86,6 +87,10 @@ module sbm_read_return_pc_chk
     tag_push && !tag_pop |-> tag_count < TAG_COUNT_W'(RR_TAG_DEPTH))
   else $error("%m: tag FIFO overflow");
 
+  a_tag_head_register :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_count != '0 |-> tag_head_match)
+  else $error("%m: tag head register differs from the FIFO head");
+
   a_fwd_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     COUNT_W'(fwd_count) + COUNT_W'(fwd_push_count) - COUNT_W'(fwd_pop_count)
@@ -138,6 +143,7 @@ bind sbm_read_return_pc sbm_read_return_pc_chk #(
     .tag_push        (tag_push),
     .tag_pop         (tag_pop),
     .tag_head        (tag_head),
+    .tag_head_match  (tag_head_q == tag_mem_q[tag_rd_ptr_q]),
     .fwd_count       (fwd_count_q),
     .fwd_push_count  (fwd_push_count),
     .fwd_pop_count   (fwd_pop_count),
