@@ -335,14 +335,16 @@ module sbm_axi_port
     // which is still two cycles before that beat can enter its queue. A WRAP burst counts toward the
     // pseudo-channel of its next beat only, so its tag never names a pseudo-channel that the rest
     // does not reach.
-    function automatic logic [SPAN_W-1:0] span_of(input logic [SPAN_W-1:0] from_block);
+    function automatic logic [SPAN_W-1:0] span_of(
+        input logic [SPAN_W-1:0] from_block, input logic [SPAN_W-1:0] last_block,
+        input logic [1:0] burst, input logic [SPAN_W-1:0] window);
       logic [SPAN_W-1:0] diff;
       logic [SPAN_W-1:0] span;
-      diff = from_block ^ last_block_q;
+      diff = from_block ^ last_block;
       for (int i = 0; i < SPAN_W; i++) span[i] = |(diff >> i);
-      unique case (burst_q)
+      unique case (burst)
         AXI_BURST_FIXED: span = '0;
-        AXI_BURST_WRAP:  span = wrap_mask_q[WRAP_MASK_W-1:BLOCK_OFFSET_W];
+        AXI_BURST_WRAP:  span = window;
         default:         ;
       endcase
       return span;
@@ -354,8 +356,12 @@ module sbm_axi_port
     end
 
     assign rest_block = addr_q[WRAP_MASK_W-1:BLOCK_OFFSET_W];
-    assign split_span = span_of(split_block_q);
-    assign rest_span = span_of(rest_block);
+    assign split_span = span_of(
+        split_block_q, last_block_q, burst_q, wrap_mask_q[WRAP_MASK_W-1:BLOCK_OFFSET_W]
+    );
+    assign rest_span = span_of(
+        rest_block, last_block_q, burst_q, wrap_mask_q[WRAP_MASK_W-1:BLOCK_OFFSET_W]
+    );
     assign rest_pc = (pc_bits_q != '0) ? |(rest_block & pc_bits_q) : map_dram_addr[d].pc;
     assign rest_pc_varies = (burst_q == AXI_BURST_INCR) && ((rest_span & pc_bits_q) != '0);
     assign rest_same_page = active_q && !first_q && !slverr_q && !map_decerr[d] &&
