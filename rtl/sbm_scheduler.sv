@@ -617,26 +617,41 @@ module sbm_scheduler
   end
 
   // EVENTS
-  bank_mask_t served_q;  // the open page has had a column
-  bank_mask_t served_d;
-  bank_mask_t act_event_d;
-  bank_mask_t hit_event_d;
+  // The event decode has its own copy of the issue registers, loaded from the same search, so
+  // that it adds no load to the issue registers, which start the next search. The events still
+  // leave in the cycle of the issue registers, one cycle ahead of their commands on the DFI.
+  bank_mask_t                 event_act_d;
+  bank_mask_t                 event_act_q;  // ACT of the row issue register
+  bank_mask_t                 event_column_d;
+  bank_mask_t                 event_column_q;  // banks of the DRAM columns
+  logic       [COL_SLOTS-1:0] event_dram_d;
+  logic       [COL_SLOTS-1:0] event_dram_q;  // DRAM column in each slot
+  bank_mask_t                 served_q;  // the open page has had a column
+  bank_mask_t                 served_d;
 
   always_comb begin
-    served_d    = served_q;
-    act_event_d = '0;
-    hit_event_d = '0;
-    if (issue_act) begin
-      act_event_d[row_issue_q.bank] = 1'b1;
-      served_d[row_issue_q.bank]    = 1'b0;
-    end
+    event_act_d    = '0;
+    event_column_d = '0;
+    if (row_issue_d.cmd == ROW_ACT) event_act_d[row_issue_d.bank] = 1'b1;
     for (int s = 0; s < COL_SLOTS; s++) begin
-      if (issue_dram[s]) begin
-        hit_event_d[col_issue_q[s].bank] = served_q[col_issue_q[s].bank];
-        served_d[col_issue_q[s].bank]    = 1'b1;
-      end
+      event_dram_d[s] = col_issue_d[s].valid && !col_issue_d[s].fwd;
+      if (event_dram_d[s]) event_column_d[col_issue_d[s].bank] = 1'b1;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_act_q    <= '0;
+      event_column_q <= '0;
+      event_dram_q   <= '0;
+    end else begin
+      event_act_q    <= event_act_d;
+      event_column_q <= event_column_d;
+      event_dram_q   <= event_dram_d;
+    end
+  end
+
+  assign served_d = (served_q & ~event_act_q) | event_column_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -646,11 +661,8 @@ module sbm_scheduler
     end
   end
 
-  // The commands reach the DFI a cycle after the issue registers, so the events leave from a
-  // decode of those registers. A registered copy would be counted after its command is seen.
-  assign sched_act_event = act_event_d;
-  assign sched_hit_event = hit_event_d;
-  assign sched_busy_phases = {1'b0, issue_dram[0] && issue_dram[1], issue_dram[0] ^ issue_dram[1]} <<
-      1;
+  assign sched_act_event   = event_act_q;
+  assign sched_hit_event   = event_column_q & served_q;
+  assign sched_busy_phases = {1'b0, &event_dram_q, ^event_dram_q} << 1;
 
 endmodule

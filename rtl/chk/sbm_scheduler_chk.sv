@@ -22,6 +22,9 @@ module sbm_scheduler_chk
     input bank_mask_t   [COL_SLOTS-1:0]             col_bank_q,
     input logic         [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q,
     input bank_mask_t                               row_settle_q,
+    input bank_mask_t                               event_act_q,
+    input bank_mask_t                               event_column_q,
+    input logic         [COL_SLOTS-1:0]             event_dram_q,
     input pwr_pc_ctrl_t                             pwr_pc_ctrl,
     input logic         [ CREDIT_W-1:0]             tag_credit_q,
     input logic         [ CREDIT_W-1:0]             fwd_credit_q,
@@ -301,6 +304,22 @@ module sbm_scheduler_chk
   row_settle_decode :
   assert property (@(posedge clk) disable iff (!rst_n) row_settle_q == row_settle_expect);
 
+  // EVENT COPY OF THE ISSUE REGISTERS
+  logic [COL_SLOTS-1:0] dram_expect;
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_dram_expect
+    assign dram_expect[s] = col_issue_q[s].valid && !col_issue_q[s].fwd;
+  end
+
+  event_act_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_act_q == ((row_issue_q.cmd == ROW_ACT) ? bank_mask_t'(1) << row_issue_q.bank : '0));
+  event_column_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_column_q == (col_bank_expect[0] | col_bank_expect[1]));
+  event_dram_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) event_dram_q == dram_expect);
+
   // WRITE-BUFFER READ PORTS
   port0_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) !(col_s1_fwd0 && fire_write[0]));
@@ -387,6 +406,9 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .col_bank_q       (col_bank_q),
     .col_group_q      (col_group_q),
     .row_settle_q     (row_settle_q),
+    .event_act_q      (event_act_q),
+    .event_column_q   (event_column_q),
+    .event_dram_q     (event_dram_q),
     .pwr_pc_ctrl      (pwr_pc_ctrl),
     .tag_credit_q     (tag_credit_q),
     .fwd_credit_q     (fwd_credit_q),
