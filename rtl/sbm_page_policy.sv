@@ -68,28 +68,6 @@ module sbm_page_policy
     return result >> 1;
   endfunction
 
-  // Flags by view position, moved down past the entries that pop at the end of this cycle as the
-  // CAM compacts. At most two entries pop per cycle, so every position takes its next value from
-  // itself, +1 or +2.
-  function automatic entry_mask_t compact(input entry_mask_t bits, input entry_mask_t pops);
-    entry_mask_t one_below;
-    entry_mask_t two_below;
-    entry_mask_t result;
-    one_below = prefix_or(pops) << 1;
-    two_below = prefix_or(pops & one_below) << 1;
-    result = '0;
-    for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      if (!pops[j] && !one_below[j]) result[j] = result[j] | bits[j];
-      if (j + 1 < QUEUE_DEPTH) begin
-        if (!pops[j+1] && one_below[j+1] && !two_below[j+1]) result[j] = result[j] | bits[j+1];
-      end
-      if (j + 2 < QUEUE_DEPTH) begin
-        if (!pops[j+2] && two_below[j+2]) result[j] = result[j] | bits[j+2];
-      end
-    end
-    return result;
-  endfunction
-
   // LIMIT COMPARES
   // At a limit of one no count is two short of it, so the wrapped compare is masked.
   logic [BYPASS_W-1:0] limit_less_one;
@@ -116,8 +94,6 @@ module sbm_page_policy
   entry_mask_t wq_two_short;
   entry_mask_t rq_no_hit;
   entry_mask_t wq_no_hit;
-  entry_mask_t rq_issued;
-  entry_mask_t wq_issued;
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_class
     assign rq_takes_page[i] = rq_view[i].ready && !rq_view[i].fwd;
@@ -133,8 +109,6 @@ module sbm_page_policy
     assign rq_two_short[i]  = limit_over_one && rq_view[i].bypass == limit_less_two;
     assign wq_two_short[i]  = limit_over_one && wq_view[i].bypass == limit_less_two;
     assign rq_no_hit[i]     = rq_view[i].valid && !rq_view[i].issued && !rq_view[i].hit;
-    assign rq_issued[i]     = rq_view[i].valid && rq_view[i].issued;
-    assign wq_issued[i]     = wq_view[i].valid && wq_view[i].issued;
     assign wq_no_hit[i]     = wq_view[i].valid && !wq_view[i].issued && !wq_view[i].hit;
   end
 
@@ -207,29 +181,34 @@ module sbm_page_policy
   // A column passes a request one bypass short of the limit when it is younger than it. Its
   // increment lands a cycle after the next search, so the search of cycle t chooses its entries
   // knowing only whether the column of cycle t-1 passes one. That flag is formed for every entry
-  // while the view of t-1 is current and moved with the entries as the issued ones pop. A request
-  // counts here whether it waits for a row or on a write, because a release from the write wait
-  // makes it a waiting request by the time the column issues. A request two short counts as well
-  // while a column to its bank is still to add its increment.
-  entry_mask_t                 rq_nearing_any;
-  entry_mask_t                 wq_nearing_any;
-  entry_mask_t [NUM_BANKS-1:0] rq_after_near;
-  entry_mask_t [NUM_BANKS-1:0] wq_after_near;
-  entry_mask_t                 rq_pass_near;
-  entry_mask_t                 wq_pass_near;
-  entry_mask_t                 rq_pass_near_q;
-  entry_mask_t                 wq_pass_near_q;
+  // while the view of t-1 is current and kept beside the payload pointers of that view, where the
+  // column finds its entry by pointer in cycle t. The column was chosen from that view as a ready
+  // entry, so it is always there. The flags are not moved with the compacting view, because the
+  // compaction would then follow the prefix OR on one of the longest paths of the block. A
+  // request counts here whether it waits for a row or on a write, because a release from the
+  // write wait makes it a waiting request by the time the column issues. A request two short
+  // counts as well while a column to its bank is still to add its increment.
+  entry_mask_t [  NUM_BANKS-1:0]             rq_after_near;
+  entry_mask_t [  NUM_BANKS-1:0]             wq_after_near;
+  entry_mask_t                               rq_pass_near;
+  entry_mask_t                               wq_pass_near;
+  entry_mask_t                               rq_pass_near_q;
+  entry_mask_t                               wq_pass_near_q;
+  logic        [QUEUE_DEPTH-1:0][QIDX_W-1:0] rq_pass_ptr_q;  // payload pointers of the flags
+  logic        [QUEUE_DEPTH-1:0][QIDX_W-1:0] wq_pass_ptr_q;
 
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_nearing
-    assign rq_nearing_any[i] = rq_no_hit[i] && (rq_near_limit[i] ||
-        (rq_two_short[i] && column_bank[rq_view[i].bank]));
-    assign wq_nearing_any[i] = wq_no_hit[i] && (wq_near_limit[i] ||
-        (wq_two_short[i] && column_bank[wq_view[i].bank]));
-  end
-
+  // The two-short term takes the column flag of the bank being scanned, so no entry looks up its
+  // own bank.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_after_near
-    assign rq_after_near[b] = prefix_or(rq_nearing_any & rq_in_bank[b]) << 1;
-    assign wq_after_near[b] = prefix_or(wq_nearing_any & wq_in_bank[b]) << 1;
+    entry_mask_t rq_nearing;
+    entry_mask_t wq_nearing;
+
+    assign rq_nearing = rq_no_hit & rq_in_bank[b] &
+        (rq_near_limit | (rq_two_short & {QUEUE_DEPTH{column_bank[b]}}));
+    assign wq_nearing = wq_no_hit & wq_in_bank[b] &
+        (wq_near_limit | (wq_two_short & {QUEUE_DEPTH{column_bank[b]}}));
+    assign rq_after_near[b] = prefix_or(rq_nearing) << 1;
+    assign wq_after_near[b] = prefix_or(wq_nearing) << 1;
   end
 
   always_comb begin
@@ -249,9 +228,15 @@ module sbm_page_policy
     if (!rst_n) begin
       rq_pass_near_q <= '0;
       wq_pass_near_q <= '0;
+      rq_pass_ptr_q  <= '0;
+      wq_pass_ptr_q  <= '0;
     end else begin
-      rq_pass_near_q <= compact(rq_pass_near, rq_issued);
-      wq_pass_near_q <= compact(wq_pass_near, wq_issued);
+      rq_pass_near_q <= rq_pass_near;
+      wq_pass_near_q <= wq_pass_near;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        rq_pass_ptr_q[i] <= rq_view[i].ptr;
+        wq_pass_ptr_q[i] <= wq_view[i].ptr;
+      end
     end
   end
 
@@ -274,9 +259,17 @@ module sbm_page_policy
   bank_mask_t near_inflight;  // the issue registers take a request of the bank to the limit
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_slot_pass
+    entry_mask_t rq_flag_named;
+    entry_mask_t wq_flag_named;
+
+    for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
+      assign rq_flag_named[i] = rq_pass_ptr_q[i] == sched_col_issue[s].ptr;
+      assign wq_flag_named[i] = wq_pass_ptr_q[i] == sched_col_issue[s].ptr;
+    end
+
     assign slot_pass_near[s] = limit_changed ||
-        (sched_col_issue[s].write ? |(wq_named[s] & wq_pass_near_q) :
-                                    |(rq_named[s] & rq_pass_near_q));
+        (sched_col_issue[s].write ? |(wq_flag_named & wq_pass_near_q) :
+                                    |(rq_flag_named & rq_pass_near_q));
   end
 
   always_comb begin
