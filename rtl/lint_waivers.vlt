@@ -20,9 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fire_write'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_scheduler.sv" -match "*'fwd_s1'*"
 
-// The check bits of read data go to the read-return decoder, which is not yet connected.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sbm_top.sv" -match "*dfi_rddata_ecc*"
-
 // ECC_CTRL.EN and the init table's ECC mode bit load the static ecc_enable input at the clock edges
 // in reset, because their reset value is an input.
 lint_off -rule SYNCASYNCNET -file "*rtl/sbm_rst_sync.sv" -match "*sync_q*"

@@ -4,20 +4,16 @@ module sbm_page_policy
 (
     input logic clk,
     input logic rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // policy mode and bypass limit only
     input cfg_t cfg,
     input q_view_t [QUEUE_DEPTH-1:0] rq_view,
     input q_view_t [QUEUE_DEPTH-1:0] wq_view,
     input col_issue_t [COL_SLOTS-1:0] sched_col_issue,
-    /* verilator lint_on UNUSEDSIGNAL */
     input bank_mask_t refresh_urgent,
     input logic sched_dir_write,  // direction of this cycle's search
     input row_cmd_t sched_row_issue,
     input pend_tag_t [PEND_TAGS-1:0] rd_pend_tag,
     input pend_tag_t [PEND_TAGS-1:0] wr_pend_tag,
-    /* verilator lint_off UNUSEDSIGNAL */  // open state and row only
     input bank_ready_t [NUM_BANKS-1:0] timing_bank_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output hit_update_t [HIT_UPDATES-1:0] policy_hit_update,
     output logic [QUEUE_DEPTH-1:0] policy_rq_bypass_inc,
     output logic [QUEUE_DEPTH-1:0] policy_wq_bypass_inc,
