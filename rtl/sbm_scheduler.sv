@@ -619,39 +619,49 @@ module sbm_scheduler
   // EVENTS
   // The event decode has its own copy of the issue registers, loaded from the same search, so
   // that it adds no load to the issue registers, which start the next search. The events still
-  // leave in the cycle of the issue registers, one cycle ahead of their commands on the DFI.
+  // leave in the cycle of the issue registers, one cycle ahead of their commands on the DFI. The
+  // copy holds the bank of each slot decoded alone, because a decode that also took the slot's
+  // valid bits ended later than every other register of the search.
   bank_mask_t                 event_act_d;
   bank_mask_t                 event_act_q;  // ACT of the row issue register
-  bank_mask_t                 event_column_d;
-  bank_mask_t                 event_column_q;  // banks of the DRAM columns
+  bank_mask_t [COL_SLOTS-1:0] event_bank_d;
+  bank_mask_t [COL_SLOTS-1:0] event_bank_q;  // bank of each column slot, valid or not
   logic       [COL_SLOTS-1:0] event_dram_d;
   logic       [COL_SLOTS-1:0] event_dram_q;  // DRAM column in each slot
+  bank_mask_t                 event_column;
   bank_mask_t                 served_q;  // the open page has had a column
   bank_mask_t                 served_d;
 
   always_comb begin
-    event_act_d    = '0;
-    event_column_d = '0;
+    event_act_d  = '0;
+    event_bank_d = '0;
     if (row_issue_d.cmd == ROW_ACT) event_act_d[row_issue_d.bank] = 1'b1;
     for (int s = 0; s < COL_SLOTS; s++) begin
+      event_bank_d[s][col_issue_d[s].bank] = 1'b1;
       event_dram_d[s] = col_issue_d[s].valid && !col_issue_d[s].fwd;
-      if (event_dram_d[s]) event_column_d[col_issue_d[s].bank] = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_act_q    <= '0;
-      event_column_q <= '0;
-      event_dram_q   <= '0;
+      event_act_q  <= '0;
+      event_bank_q <= {COL_SLOTS{bank_mask_t'(1)}};  // bank 0, as in the issue registers
+      event_dram_q <= '0;
     end else begin
-      event_act_q    <= event_act_d;
-      event_column_q <= event_column_d;
-      event_dram_q   <= event_dram_d;
+      event_act_q  <= event_act_d;
+      event_bank_q <= event_bank_d;
+      event_dram_q <= event_dram_d;
     end
   end
 
-  assign served_d = (served_q & ~event_act_q) | event_column_q;
+  always_comb begin
+    event_column = '0;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      event_column = event_column | (event_bank_q[s] & {NUM_BANKS{event_dram_q[s]}});
+    end
+  end
+
+  assign served_d = (served_q & ~event_act_q) | event_column;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -662,7 +672,7 @@ module sbm_scheduler
   end
 
   assign sched_act_event   = event_act_q;
-  assign sched_hit_event   = event_column_q & served_q;
+  assign sched_hit_event   = event_column & served_q;
   assign sched_busy_phases = {1'b0, &event_dram_q, ^event_dram_q} << 1;
 
 endmodule

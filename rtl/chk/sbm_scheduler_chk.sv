@@ -23,7 +23,7 @@ module sbm_scheduler_chk
     input logic         [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q,
     input bank_mask_t                               row_settle_q,
     input bank_mask_t                               event_act_q,
-    input bank_mask_t                               event_column_q,
+    input bank_mask_t   [COL_SLOTS-1:0]             event_bank_q,
     input logic         [COL_SLOTS-1:0]             event_dram_q,
     input pwr_pc_ctrl_t                             pwr_pc_ctrl,
     input logic         [ CREDIT_W-1:0]             tag_credit_q,
@@ -305,18 +305,19 @@ module sbm_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n) row_settle_q == row_settle_expect);
 
   // EVENT COPY OF THE ISSUE REGISTERS
-  logic [COL_SLOTS-1:0] dram_expect;
+  logic       [COL_SLOTS-1:0] dram_expect;
+  bank_mask_t [COL_SLOTS-1:0] bank_expect;
 
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_dram_expect
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_event_expect
     assign dram_expect[s] = col_issue_q[s].valid && !col_issue_q[s].fwd;
+    assign bank_expect[s] = bank_mask_t'(1) << col_issue_q[s].bank;
   end
 
   event_act_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       event_act_q == ((row_issue_q.cmd == ROW_ACT) ? bank_mask_t'(1) << row_issue_q.bank : '0));
-  event_column_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      event_column_q == (col_bank_expect[0] | col_bank_expect[1]));
+  event_bank_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) event_bank_q == bank_expect);
   event_dram_copy :
   assert property (@(posedge clk) disable iff (!rst_n) event_dram_q == dram_expect);
 
@@ -407,7 +408,7 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .col_group_q      (col_group_q),
     .row_settle_q     (row_settle_q),
     .event_act_q      (event_act_q),
-    .event_column_q   (event_column_q),
+    .event_bank_q     (event_bank_q),
     .event_dram_q     (event_dram_q),
     .pwr_pc_ctrl      (pwr_pc_ctrl),
     .tag_credit_q     (tag_credit_q),
