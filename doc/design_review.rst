@@ -450,6 +450,67 @@ do not exist yet, so only the model runs cover these findings today.
      - A completion takes no data-bus slot and needs no batch, so it goes in either direction.
      - ``ecc_scrub_ue_read_waits`` (not yet built), ``rmw_complete_dir`` (``make model``)
 
+Code review after synthesis run J
+---------------------------------
+
+A review of the code after synthesis run J (Synthesis and layout, section Results) found the
+faults below. Every fix keeps the behaviour at the ports exactly, and none adds a cycle on the read
+path. The page policy relies for this on the scheduler's rule, checked by its bound checker, that
+a column of the issue registers names an entry that was ready in the view of the cycle before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - With ideal clocks run J misses 2,778 ps by 378.58 ps, twice the miss of run I, although it
+       only moved the activate, hit and busy events of the scheduler to a decode of its issue
+       registers. That decode loads nets of the issue registers that start the next search. Two
+       older paths also miss: the head of the read return's tag FIFO, through the fill notice and
+       a port's cut-through pick into its burst count (-138.53 ps), and the page policy's
+       near-limit pass flags, through the prefix OR of each bank and the compaction past the
+       issued entries (-163.97 ps).
+     - Timing
+     - The events are decoded from a copy of the issue registers of their own, loaded from the
+       same search, so they still reach the counters one cycle ahead of their DFI commands. The
+       copy holds the bank of each column slot decoded alone, because a decode with the valid
+       bits ended last in the layout estimate of run K. The tag FIFO head is held in a register
+       that is loaded at the same edge as the array. The pass
+       flags are kept beside the payload pointers of the view they were formed in, where the
+       column of the next cycle finds its entry by pointer, so nothing is compacted, and the
+       column term of a request two short is formed per bank.
+     - Synthesis runs K and L and the unit layouts of run L (Synthesis and layout). Run L
+       meets the layout estimate with 89 ps to spare but still misses by 349.36 ps with ideal
+       clocks (run K by 185.67 ps), so the finding stays open for the ideal-clock figure. Also
+       ``counters_clear_cycle``, ``perf_stream``, ``bypass_limit_*``, the bypass-bound proof and
+       the checker assertions on the event copy and the head register
+   * - K2
+     - ``span_of`` in ``sbm_axi_port`` reads the last block, burst type and wrap mask of the
+       burst from the module and is called from continuous assignments. An event-driven
+       simulator need not evaluate such an assignment again when only those registers change,
+       so it can keep a stale span where the netlist follows at once.
+     - Simulation and netlist can differ
+     - The three values are arguments of the function. Every other function in rtl/ was checked
+       for a read of a signal that is not an argument. The ones in checkers that do so are
+       called from ``always_comb`` or ``always_ff`` blocks, which follow such reads.
+     - ``unit/axi_port``, ``axi_bursts``, ``narrow_long_bursts``. Synthesis no longer warns of a
+       read inside a function
+   * - K3
+     - The waiver of ``dfi_rddata_ecc`` says that the read-return decoder is not connected, but
+       the check bits reach it. The inline waivers on the ports of the page policy, the scheduler
+       and its issue pipeline name fields that are not read, but lint reports no unread bit of
+       those ports without them.
+     - Lint
+     - These waivers are removed, and the scheduler's waiver is narrowed to the refresh controls
+       it does not read. Each waiver left in rtl/lint_waivers.vlt was checked against a lint run
+       without it, and each still waives a warning for the reason it gives.
+     - ``make lint``
+
 Test plan
 ---------
 
