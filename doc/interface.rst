@@ -348,7 +348,8 @@ i   Parameter  CK    ns      Supported           Note
 12  tWR        24    16.67   0 to 255            From the end of write data
 13  RL         24    16.67   2 to 63
 14  WL         8     5.56    2 to 31
-15  tRTW       20    13.89   RL + 2 - WL to 255  Read data and write data must not meet on the pins
+15  tRTW       20    13.89   0 to 255            At least RL + 2 - WL, so read data and write data never
+                                                    meet on the pins
 16  tREFI      5616  3900    1024 to 65535       Per-bank interval is tREFI/16 = 351 CK
 17  tRFCab     504   350.0   1 to tREFI/2
 18  tRFCpb     230   159.72  1 to 1023
@@ -941,10 +942,11 @@ meets every timing rule. The two columns of one cycle go to different bank group
 one cycle (DRAM or forwarded) belong to different ports. Among the requests that can issue, the oldest
 goes first. A bank that the row command of a cycle addresses takes no column in that cycle.
 
-A command chosen in cycle t is driven on the DFI in cycle t+D. We call D the command delay. D is 2
-when WL is at least 8 CK (the default timing set has 8), 3 when WL is 4 to 7 CK and 4 when WL is 2
-or 3 CK, because the write data of a column must reach the DFI WL CK after it. Row commands, read
-and write columns and write data always take the same D.
+A command chosen in cycle t is driven on the DFI in cycle t+D. We call D the command delay. It is
+set by the smaller of WL and RL: D is 2 when both are at least 8 CK (the default timing set has WL 8
+and RL 24), 3 when the smaller is 4 to 7 CK and 4 when it is 2 or 3 CK. The write data of a column
+must reach the DFI WL CK after it, and the read return must know of a read before its data can
+arrive RL CK after it. Row commands, read and write columns and write data always take the same D.
 
 The row command is, in priority order, refresh work when due (and the closes for power-down and
 self-refresh), a PRE for a bank whose hold has run out, an ACT for the oldest request whose bank is

@@ -8,6 +8,7 @@ module sbm_sched_issue_pipe
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  logic          [       T_W-1:0]                 wl,
+    input  logic          [       T_W-1:0]                 rl,
     input  col_issue_t    [ COL_SLOTS-1:0]                 sched_col_issue,
     input  row_t          [ COL_SLOTS-1:0]                 sched_col_row,
     input  row_cmd_t                                       sched_row_issue,
@@ -79,9 +80,13 @@ module sbm_sched_issue_pipe
   // COMMAND DELAY
   // Commands go from the issue registers to the DFI register directly. A write's buffer slot comes
   // from the payload read a cycle later, so below 8 CK of WL its data could not follow the command
-  // in time. Every command then takes one or both command stages, to keep the spacing that the
-  // search checked.
-  assign skip_d = (wl >= T_W'(8)) ? 2'd2 : (wl >= T_W'(4)) ? 2'd1 : 2'd0;
+  // in time, and the read issue to the read return leaves with the same payload, so below 8 CK of
+  // RL the data of a read could arrive before its tag. Every command then takes one or both
+  // command stages, to keep the spacing that the search checked.
+  logic [T_W-1:0] latency_min;
+
+  assign latency_min = (rl < wl) ? rl : wl;
+  assign skip_d = (latency_min >= T_W'(8)) ? 2'd2 : (latency_min >= T_W'(4)) ? 2'd1 : 2'd0;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_wdata_timing
     logic [  T_W:0] data_ck;

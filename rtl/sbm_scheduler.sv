@@ -575,6 +575,7 @@ module sbm_scheduler
       .clk            (clk),
       .rst_n          (rst_n),
       .wl             (cfg.timing.wl),
+      .rl             (cfg.timing.rl),
       .sched_col_issue(col_issue_q),
       .sched_col_row  (col_row_q),
       .sched_row_issue(row_issue_q),
