@@ -32,16 +32,23 @@ class TargetTest : public CheckedTest {
     if (!first_) first_ = cycle;
   }
 
-  // A map given as +map_sel=W0,...,W6 (MAP_SEL words in hex) replaces the default one
+  // A map given as +map_sel=W0,...,W6 (MAP_SEL words in hex), +map_hash=H0,...,H3 (MAP_HASH in
+  // hex) and +map_ctrl=V replaces the default one before init. The workloads stay as they are.
   virtual void prepare(Harness& h) {
-    std::string words = h.plusarg("map_sel");
-    for (uint32_t k = 0; k < 7 && !words.empty(); k++) {
-      size_t used = 0;
-      h.apb_write_ok(reg::kMapSel + 4 * k, uint32_t(std::stoul(words, &used, 16)));
-      words = used < words.size() ? words.substr(used + 1) : std::string();
-    }
+    write_words(h, "map_sel", reg::kMapSel, 7);
+    write_words(h, "map_hash", reg::kMapHash, 4);
+    write_words(h, "map_ctrl", reg::kMapCtrl, 1);
     map_ = ref_.map();
     init(h);
+  }
+
+  void write_words(Harness& h, const char* name, uint32_t base, uint32_t count) {
+    std::string words = h.plusarg(name);
+    for (uint32_t k = 0; k < count && !words.empty(); k++) {
+      size_t used = 0;
+      h.apb_write_ok(base + 4 * k, uint32_t(std::stoul(words, &used, 16)));
+      words = used < words.size() ? words.substr(used + 1) : std::string();
+    }
   }
   virtual void window_started(Harness& h) {}
 
