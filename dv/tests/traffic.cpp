@@ -83,7 +83,9 @@ std::vector<uint32_t> page_blocks(uint32_t any_address) {
 uint32_t page_address(int pc, int bank, int row, int col) {
   AddressMap map = AddressMap::defaults();
   uint32_t fold = 0;
-  for (int bit = 0; bit < 4; bit++) fold |= uint32_t(__builtin_parity(uint32_t(row) & map.hash[bit])) << bit;
+  for (int bit = 0; bit < 4 && map.hash_enable; bit++) {
+    fold |= uint32_t(__builtin_parity(uint32_t(row) & map.hash[bit])) << bit;
+  }
   uint32_t selected = uint32_t(bank) ^ fold;
   uint32_t block = place(0, map.select[0], uint32_t(pc));
   block = place(block, map.select[1], selected >> 2);
