@@ -389,24 +389,23 @@ A map that selects one bit twice is accepted, and blocks then alias exactly as t
 model stores by (pc, bank, row, column), so the reference model applies the same map to predict
 aliasing, and tests use permutations unless they test aliasing.
 
-The default map (``ADDR_MAP_DEFAULT``) puts consecutive blocks on alternating pseudo-channels, the
-low column bits above them, and then alternates two bank groups every 512 bytes:
+The default map (``ADDR_MAP_DEFAULT``) puts consecutive blocks on alternating pseudo-channels and
+the column directly above them, followed by the bank group and the bank:
 
-=========  ==================  =================  ============================
-Field      Block address bits  Byte address bits  Hash mask (MAP_HASH)
-=========  ==================  =================  ============================
+=========  ==================  =================
+Field      Block address bits  Byte address bits
+=========  ==================  =================
 pc         a[0]                [5]
-col[2:0]   a[3:1]              [8:6]
-bg[0]      a[4]                [9]                0x4444
-col[4:3]   a[6:5]              [11:10]
-bg[1]      a[7]                [12]               0x0888
-ba[1:0]    a[9:8]              [14:13]            ba[1]: 0x2222, ba[0]: 0x1111
+col[4:0]   a[5:1]              [10:6]
+bg[1:0]    a[7:6]              [12:11]
+ba[1:0]    a[9:8]              [14:13]
 row[14:0]  a[24:10]            [29:15]
-=========  ==================  =================  ============================
+=========  ==================  =================
 
-HASH_EN resets to 1, so streams from bases that differ only in row bits land on different banks. A
-256-byte aligned burst gives one page in each pseudo-channel four columns. An aligned 512-byte run
-gives that page eight, and the next 512 bytes go to the other bank group of the pair.
+HASH_EN resets to 0, and the hash masks have the reset values of the register table, so setting
+HASH_EN alone enables the hash. A 256-byte aligned burst gives one page in each pseudo-channel four
+columns, and an aligned 2 KB run reads that page whole (32 columns). The next 2 KB go to the next
+bank group, and the bank moves on every 8 KB.
 
 The channel holds 1 GiB. Any access with byte address bit 31 or 30 set is a decode error (DECERR, see
 AXI behaviour) and reaches no queue. The map registers can only be written before initialization
@@ -431,17 +430,90 @@ from each pseudo-channel. A port has at most 32 read beats (four bursts) outstan
   stays open only while the queues hold further hits for it. The read queue holds 64 entries per
   pseudo-channel.
 
-The first map placed the pseudo-channel and bank group in a[2:0]. A 256-byte burst then gave one
-column to each of eight pages, four ports kept about 16 pages open per pseudo-channel, and a page had
-at most four queued hits (one per outstanding burst). A map with the column in a[5:1] gives the
-opposite: one page per port and pseudo-channel with up to 16 hits, but each port then uses a single
-bank group per pseudo-channel, and two ports in one bank group cannot pair their columns.
+We measured the candidates below with the workloads of section Performance targets unchanged. Each
+was written into MAP_SEL, MAP_HASH and MAP_CTRL before initialization by options of the top-level
+harness (``+map_sel``, ``+map_hash`` and ``+map_ctrl``), and ran in ``perf_stream``,
+``perf_locality`` and ``perf_random`` on seed 1, with the harness that ``make test`` builds. Every
+candidate keeps pc at a[0] and the row at a[24:10]:
 
-The default map lies between the two. The 32 outstanding beats (1 KB) of one port cover two pages in
-each pseudo-channel, one in each bank group of a pair, with up to eight queued hits per page (two
-bursts of four columns). Four ports keep about eight pages open per pseudo-channel, which leaves
-eight queue entries per page, and each bank group is shared by two ports on average, so the two
-columns of a cycle can nearly always come from different bank groups and ports.
+===  =====================================================================================
+Map  Column, bank group and bank selects
+===  =====================================================================================
+1    col[2:0] a[3:1], bg[0] a[4], col[4:3] a[6:5], bg[1] a[7], ba a[9:8] (previous default)
+2    bg[0] a[1], col a[6:2], bg[1] a[7], ba a[9:8]
+3    bg a[2:1], col a[7:3], ba a[9:8]
+4    col[0] a[1], bg[0] a[2], col[4:1] a[6:3], bg[1] a[7], ba a[9:8]
+5    bg[0] a[1], col a[6:2], ba a[8:7], bg[1] a[9]
+6    col[1:0] a[2:1], bg[0] a[3], col[4:2] a[6:4], bg[1] a[7], ba a[9:8]
+7    col[3:0] a[4:1], bg[0] a[5], col[4] a[6], bg[1] a[7], ba a[9:8]
+8    col a[5:1], bg a[7:6], ba a[9:8] (default)
+===  =====================================================================================
+
+Map 2 is the one in which consecutive blocks of a pseudo-channel alternate between two bank groups,
+with the column directly above. A hash "on" uses the masks of the register table with HASH_EN set,
+"bg" and "ba" keep only the masks of those bits, and "ba[1]" is the mask 0x7FFF on ba[1] alone.
+Busy is the share of DFI data phases, columns are per pseudo-channel and cycle (the lower of the
+two), activates are per read beat, and reopening activates are split into those inside a pair of
+bursts and those across pairs (section Idle data phases). The idle shares are those of PC0 and PC1.
+Targets 2 and 3 were not run for every hash variant:
+
+===  ======  ======  =======  ======  =============  ===========  ===========  ========  ==========  ========
+Map  Hash    Busy    Columns  ACT     Reopening,     tCCD_L idle  tRCD idle    Target 2  Target 2    Target 3
+                              /beat   inside/across                            ACT       throughput
+===  ======  ======  =======  ======  =============  ===========  ===========  ========  ==========  ========
+1    on      80.24%  1.605    0.136   757/4,410      12.6/12.2%   5.7/5.5%     38.0%     2.48        100.02%
+1    off     88.76%  1.775    0.134   759/6,524      9.1/8.5%     1.5/1.4%     not run   not run     not run
+1    bg      86.50%  1.730    0.134   728/5,775      9.7/9.4%     2.7/2.5%     not run   not run     not run
+1    ba      79.44%  1.589    0.139   900/4,452      13.7/13.2%   5.3/5.3%     not run   not run     not run
+2    on      67.71%  1.354    0.203   4,390/2,846    14.4/12.4%   13.2/14.4%   38.3%     2.46        100.05%
+2    off     66.49%  1.329    0.204   4,233/2,932    14.8/12.5%   13.7/15.5%   not run   not run     not run
+3    on      53.55%  1.071    0.439   5,466/5,357    15.3/12.6%   25.1/26.3%   37.9%     2.50        100.04%
+4    on      70.21%  1.404    0.196   4,251/2,947    14.8/12.5%   11.8/13.3%   38.1%     2.57        100.05%
+5    on      66.76%  1.335    0.200   4,000/2,606    14.1/12.8%   13.2/14.5%   38.4%     2.48        99.92%
+6    on      70.92%  1.417    0.205   133/7,464      16.3/14.7%   11.1/11.6%   38.4%     2.46        99.97%
+7    on      74.16%  1.482    0.101   1,260/1,821    14.3/13.3%   8.1/8.7%     38.5%     2.55        100.01%
+7    off     85.46%  1.709    0.086   951/2,109      10.2/9.9%    2.9/2.6%     not run   not run     not run
+8    on      72.90%  1.458    0.083   1,630/870      15.0/14.5%   8.6/8.7%     37.6%     2.59        99.97%
+8    ba[1]   89.78%  1.796    0.054   901/657        6.7/6.6%     2.2/2.0%     38.3%     2.36        99.98%
+8    off     91.83%  1.837    0.049   822/466        5.4/5.3%     1.6/1.5%     38.2%     2.43        99.97%
+===  ======  ======  =======  ======  =============  ===========  ===========  ========  ==========  ========
+
+Three things decide the result:
+
+- A port's queued reads must stay on few pages. Under the cap a port holds about eight queued beats,
+  and a page closes with its last queued hit unless a beat for it is already pending at the port.
+  Maps 2 to 5 spread a burst over two or more pages per pseudo-channel, so each page gets two beats
+  of a burst or fewer and closes before the next burst's AR arrives. Their reopening activates rise
+  to between 6,600 and 10,800, and for maps 2, 4 and 5 about 60% of them are inside a pair of
+  bursts. Map 6 alternates bank groups burst by burst, and a page that comes back two bursts later
+  is reopened across pairs.
+- A page should come back in the next burst of its stream. Map 1 leaves a page after 512 bytes and
+  comes back to it 1 KB later, the whole window of a port, which gives 4,410 reopening activates
+  across pairs. Maps 7 and 8 keep the page for the next 1 KB or 2 KB of the stream, and the
+  lookahead covers the gap between its bursts.
+- The hash must not change the bank distance between streams. Without the hash the bank of a stream
+  comes from its address bits alone, so streams with 4 KB aligned bases that advance at the same
+  rate keep a fixed distance in banks and bank groups. The hash XORs each bank bit with a row parity
+  of its own stream, so two streams meet in one bank group for some steps, and their order changes
+  again at every row crossing. With map 8 the hash costs 19 points, as tCCD_L and tRCD.
+
+Map 8 without the hash is the default. It keeps each port on one page per pseudo-channel for eight
+bursts, which gives the fewest activates (0.049 per beat). On further seeds of ``perf_stream``, run
+with the same harness outside ``make test``, it gave:
+
+=======================  ========================================================
+Map and hash             DFI data phases busy, seeds 2 to 8
+=======================  ========================================================
+8, off                   92.32%, 89.22%, 93.16%, 88.47%, 92.11%, 90.68%, 91.47%
+8, ba[1]                 93.31%, 92.60% (seeds 2 and 3)
+1, off                   83.91%, 89.34%, 82.42%, 89.91% (seeds 2 to 5)
+1, on                    80.18%, 79.30%, 80.40%, 79.55% (seeds 2 to 5)
+=======================  ========================================================
+
+Note that without the hash, streams whose bases differ only in row bits use the same banks in the
+same order and conflict at every step. For such traffic HASH_EN can be set, at the cost of the
+streaming figure (72.90% with map 8). The mask 0x7FFF on ba[1] alone puts streams whose rows
+differ in an odd number of bits in different banks, and it also met target 1 on seeds 1 to 3.
 
 AXI behaviour
 -------------
@@ -1452,9 +1524,9 @@ bit a[s].
 ====  ===================================  ==========
 Word  Fields                               Reset
 ====  ===================================  ==========
-0     pc, bg[0], bg[1], ba[0]              0x08070400
+0     pc, bg[0], bg[1], ba[0]              0x08070600
 1     ba[1], col[0], col[1], col[2]        0x03020109
-2     col[3], col[4], row[0], row[1]       0x0B0A0605
+2     col[3], col[4], row[0], row[1]       0x0B0A0504
 3     row[2] to row[5]                     0x0F0E0D0C
 4     row[6] to row[9]                     0x13121110
 5     row[10] to row[13]                   0x17161514
@@ -1473,7 +1545,7 @@ MAP_HASH[0]    [14:0]  0x1111  RW      Row bits folded into ba[0]
 MAP_HASH[1]    [14:0]  0x2222  RW      Row bits folded into ba[1]
 MAP_HASH[2]    [14:0]  0x4444  RW      Row bits folded into bg[0]
 MAP_HASH[3]    [14:0]  0x0888  RW      Row bits folded into bg[1]
-HASH_EN        [0]     1       RW      Bank hash enabled (MAP_CTRL)
+HASH_EN        [0]     0       RW      Bank hash enabled (MAP_CTRL)
 =============  ======  ======  ======  ==============================================
 
 Locked after INIT_STARTED. No value gives PSLVERR.

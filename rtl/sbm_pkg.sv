@@ -493,15 +493,15 @@ package sbm_pkg;
     logic [HASH_BITS-1:0][ROW_W-1:0] hash_mask;  // bank bit i ^= parity(row & hash_mask[i])
   } addr_map_t;
 
-  // Block address bit a[0] selects the PC, a[3:1] col[2:0], a[4] bg[0], a[6:5] col[4:3], a[7]
-  // bg[1], a[9:8] the bank and a[24:10] the row. A stream then reads eight columns of one page in
-  // each PC before it moves to the other bank group of a pair.
+  // Block address bit a[0] selects the PC, a[5:1] the column, a[7:6] the bank group, a[9:8] the
+  // bank and a[24:10] the row. The hash is off at reset, because it breaks the fixed bank distance
+  // between streams that advance together, and they then meet in one bank group.
   localparam addr_map_t ADDR_MAP_DEFAULT = '{
       sel: '{
           pc: 5'd0,
-          bg: '{5'd7, 5'd4},
+          bg: '{5'd7, 5'd6},
           ba: '{5'd9, 5'd8},
-          col: '{5'd6, 5'd5, 5'd3, 5'd2, 5'd1},
+          col: '{5'd5, 5'd4, 5'd3, 5'd2, 5'd1},
           row: '{
               5'd24,
               5'd23,
@@ -520,7 +520,7 @@ package sbm_pkg;
               5'd10
           }
       },
-      hash_en: 1'b1,
+      hash_en: 1'b0,
       hash_mask: '{15'h0888, 15'h4444, 15'h2222, 15'h1111}
   };
 

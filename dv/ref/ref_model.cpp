@@ -31,14 +31,14 @@ int parity(uint32_t value) { return __builtin_parity(value); }
 
 AddressMap AddressMap::defaults() {
   AddressMap map;
-  const uint8_t select[kFields] = {0, 4, 7, 8, 9, 1, 2, 3, 5, 6, 10, 11, 12, 13, 14, 15, 16,
+  const uint8_t select[kFields] = {0, 6, 7, 8, 9, 1, 2, 3, 4, 5, 10, 11, 12, 13, 14, 15, 16,
                                    17, 18, 19, 20, 21, 22, 23, 24};
   std::copy(select, select + kFields, map.select);
   map.hash[0] = 0x1111;
   map.hash[1] = 0x2222;
   map.hash[2] = 0x4444;
   map.hash[3] = 0x0888;
-  map.hash_enable = true;
+  map.hash_enable = false;
   return map;
 }
 

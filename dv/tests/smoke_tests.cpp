@@ -108,7 +108,7 @@ class RegisterReset : public Test {
       expect(h, reg::kMapSel + 4 * word, value);
     }
     for (int index = 0; index < 4; index++) expect(h, reg::kMapHash + 4 * index, map.hash[index]);
-    expect(h, reg::kMapCtrl, 1);
+    expect(h, reg::kMapCtrl, map.hash_enable ? 1 : 0);
     const uint32_t init_word0[8] = {0x30, 0x33, 0x36, 0x136, 0x236, 0x336, 0x35, 0x1035};
     const uint32_t init_word1[8] = {16, 20, 12, 12, 12, 12, 504, 504};
     for (int entry = 0; entry < kInitEntries; entry++) {
@@ -130,8 +130,10 @@ class RegisterReset : public Test {
     h.init();
     if (!h.apb_write(reg::kTiming, 33)) h.error("TIMING[0] written after init start without PSLVERR");
     expect(h, reg::kTiming, defaults.at(0));
-    if (!h.apb_write(reg::kMapCtrl, 0)) h.error("MAP_CTRL written after init start without PSLVERR");
-    expect(h, reg::kMapCtrl, 1);
+    if (!h.apb_write(reg::kMapCtrl, map.hash_enable ? 0 : 1)) {
+      h.error("MAP_CTRL written after init start without PSLVERR");
+    }
+    expect(h, reg::kMapCtrl, map.hash_enable ? 1 : 0);
   }
 
   void expect(Harness& h, uint32_t addr, uint32_t value) {

@@ -126,7 +126,7 @@ module tb_regs;
       8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 16, 10, 10, 8, 10, 8, 8
   };
   logic [31:0] map_sel_reset[7] = '{
-      32'h0807_0400, 32'h0302_0109, 32'h0B0A_0605, 32'h0F0E_0D0C, 32'h1312_1110, 32'h1716_1514,
+      32'h0807_0600, 32'h0302_0109, 32'h0B0A_0504, 32'h0F0E_0D0C, 32'h1312_1110, 32'h1716_1514,
       32'h0000_0018
   };
   logic [31:0] map_hash_reset[4] = '{32'h1111, 32'h2222, 32'h4444, 32'h0888};
@@ -232,7 +232,7 @@ module tb_regs;
     for (int i = 0; i < NUM_TIMING_REGS; i++) rd_check(12'h040 + 12'(4 * i), timing_reset[i]);
     for (int k = 0; k < 7; k++) rd_check(12'h0C0 + 12'(4 * k), map_sel_reset[k]);
     for (int i = 0; i < 4; i++) rd_check(12'h0E0 + 12'(4 * i), map_hash_reset[i]);
-    rd_check(12'h0F0, 32'h1);
+    rd_check(12'h0F0, 32'h0);
     for (int e = 0; e < 16; e++) begin
       rd_check(12'h100 + 12'(8 * e), init_word0_reset[e]);
       rd_check(12'h104 + 12'(8 * e), init_word1_reset[e]);
@@ -251,11 +251,11 @@ module tb_regs;
     check(cfg.pd_enable && cfg.pd_idle_cycles == 256 && !cfg.sr_request, "cfg power reset");
     check(cfg.timing.rcd == 20 && cfg.timing.refi == 5616 && cfg.timing.xs == 520 &&
           cfg.timing.mrd == 12, "cfg timing reset");
-    check(cfg.map.hash_en && cfg.map.hash_mask[0] == 15'h1111 && cfg.map.hash_mask[3] == 15'h0888,
+    check(!cfg.map.hash_en && cfg.map.hash_mask[0] == 15'h1111 && cfg.map.hash_mask[3] == 15'h0888,
           "cfg hash reset");
-    check(cfg.map.sel.pc == 0 && cfg.map.sel.bg[0] == 4 && cfg.map.sel.bg[1] == 7 &&
+    check(cfg.map.sel.pc == 0 && cfg.map.sel.bg[0] == 6 && cfg.map.sel.bg[1] == 7 &&
           cfg.map.sel.ba[0] == 8 && cfg.map.sel.ba[1] == 9 && cfg.map.sel.col[0] == 1 &&
-          cfg.map.sel.col[4] == 6 && cfg.map.sel.row[0] == 10 && cfg.map.sel.row[14] == 24,
+          cfg.map.sel.col[4] == 5 && cfg.map.sel.row[0] == 10 && cfg.map.sel.row[14] == 24,
           "cfg map select reset");
     check(init_table[7].cmd == ROW_REFAB && init_table[7].last && init_table[7].wait_ck == 504 &&
           init_table[7].pc_mask == 2'b11, "init table entry 7 reset");
@@ -377,7 +377,7 @@ module tb_regs;
     // MAP_SEL
     wr(12'h0C0, 32'h0819_0100, 1'b1);
     wr(12'h0C4, 32'h1F04_0309, 1'b1);
-    rd_check(12'h0C0, 32'h0807_0400);
+    rd_check(12'h0C0, 32'h0807_0600);
     wr(12'h0D8, 32'h1F1F_1F17, 1'b0);
     rd_check(12'h0D8, 32'h0000_0017);
     check(cfg.map.sel.row[14] == 23, "cfg row14 select");
