@@ -1788,19 +1788,19 @@ Measure                                                  Value
 =======================================================  ====================================
 Unloaded page-miss read, AR to R (AR to RD)              19 cycles (11)
 Unloaded page-hit read, AR to R (AR to RD)               14 cycles (6)
-Loaded mean over the window                              35.0 cycles, 64,214 beats
-Beats per port before the queue, queued, after RD        6.0, 8.5, 13.6
-DFI data phases busy                                     80.24%
-Column commands per pseudo-channel per cycle             1.605 (PC0 and PC1)
-Activates, and those that reopen the last closed row     8,757 and 5,162 (7.3 columns per ACT)
-Reopening activates inside a pair of bursts, across      757, 4,410
+Loaded mean over the window                              30.2 cycles, 73,478 beats
+Beats per port before the queue, queued, after RD        6.9, 7.1, 13.8
+DFI data phases busy                                     91.83%
+Column commands per pseudo-channel per cycle             1.837 (PC0 and PC1)
+Activates, and those that reopen the last closed row     3,599 and 1,288 (20.4 columns per ACT)
+Reopening activates inside a pair of bursts, across      822, 466
 PREs from expired holds (CNT_HOLD_PRE)                   0
 =======================================================  ====================================
 
 Release 1.0 measured 67.59%, a loaded mean of 42.3 cycles and 7,200 reopening activates of 10,274.
-The unloaded page hit is 8 cycles shorter. The loaded mean is still 1.5 cycles over the budget,
-because a beat that arrives while another beat is ahead of it on R, or a buffer read of its port is
-in flight, takes the buffer path.
+The unloaded page hit is 8 cycles shorter. With the previous default map (map 1 of section Choice of
+the default map) the same RTL measured 80.24% and a loaded mean of 35.0 cycles, 1.5 cycles over the
+budget. The loaded mean is now 3.3 cycles under it.
 
 Idle data phases
 ~~~~~~~~~~~~~~~~
@@ -1824,23 +1824,22 @@ and cycle, one per pseudo-channel. The causes are tested in this order:
 =========================  ==========  ==========
 Cause (share of phases)    PC0         PC1
 =========================  ==========  ==========
-No read queued             0.02%       0.01%
+No read queued             0.00%       0.00%
 Write or turnaround        0.00%       0.00%
-Refresh                    0.03%       0.03%
-Bank not open              0.57%       0.42%
-Bank in tRCD               5.69%       5.53%
-tCCD_L, one bank group     12.57%      12.20%
-Two reads from one port    0.17%       0.16%
-Ready, not issued          0.71%       1.41%
+Refresh                    0.01%       0.01%
+Bank not open              0.44%       0.34%
+Bank in tRCD               1.61%       1.53%
+tCCD_L, one bank group     5.41%       5.30%
+Two reads from one port    0.01%       0.00%
+Ready, not issued          0.67%       0.98%
 =========================  ==========  ==========
 
-Target 1 is missed at 80.24%. The lookahead keeps a page open across the gap inside a pair of
-bursts (757 of the 5,162 reopening activates are left there), and no hold ran out. The rest of the
-reopening activates come back to a page two bursts later, from an AR that the controller does not
-yet hold. The largest cause is now tCCD_L: a stream reads 512 bytes of one page per
-pseudo-channel before it moves to the other bank group of its pair, so a pseudo-channel often has
-ready reads in one bank group only. The default map is therefore the next thing to check against
-these figures, with targets 2 and 3 held.
+Target 1 is met at 91.83%. Under the default map a port stays on one page per pseudo-channel for
+eight bursts, and the lookahead keeps that page open between them, so only 1,288 of the 3,599
+activates reopen the row last closed in their bank. The largest cause left is tCCD_L: two ports
+whose streams are in one bank group of a pseudo-channel share its one column per cycle until one of
+them moves on. The figures of
+the previous default map and of the other maps tried are in section Choice of the default map.
 
 Read latency bound
 ------------------
