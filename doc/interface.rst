@@ -403,8 +403,8 @@ ba[1:0]    a[9:8]              [14:13]
 row[14:0]  a[24:10]            [29:15]
 =========  ==================  =================
 
-HASH_EN resets to 0, and the hash masks have the reset values of the register table, so setting
-HASH_EN alone enables the hash. A 256-byte aligned burst gives one page in each pseudo-channel four
+HASH_EN resets to 1 with a mask of 0x7FFF on ba[1] alone, so streams whose rows differ in an odd
+number of bits use different banks, and the bank groups are not hashed. A 256-byte aligned burst gives one page in each pseudo-channel four
 columns, and an aligned 2 KB run reads that page whole (32 columns). The next 2 KB go to the next
 bank group, and the bank moves on every 8 KB.
 
@@ -451,8 +451,9 @@ Map  Column, bank group and bank selects
 ===  =====================================================================================
 
 Map 2 is the one in which consecutive blocks of a pseudo-channel alternate between two bank groups,
-with the column directly above. A hash "on" uses the masks of the register table with HASH_EN set,
-"bg" and "ba" keep only the masks of those bits, and "ba[1]" is the mask 0x7FFF on ba[1] alone.
+with the column directly above. A hash "on" uses the masks 0x1111, 0x2222, 0x4444 and 0x0888 on
+ba[0], ba[1], bg[0] and bg[1] (the reset values of the previous default) with HASH_EN set, "bg" and
+"ba" keep only the masks of those bits, and "ba[1]" is the mask 0x7FFF on ba[1] alone.
 Busy is the share of DFI data phases, columns are per pseudo-channel and cycle (the lower of the
 two), activates are per read beat, and reopening activates are split into those inside a pair of
 bursts and those across pairs (section Idle data phases). The idle shares are those of PC0 and PC1.
@@ -475,6 +476,7 @@ Map  Hash    Busy    Columns  ACT     Reopening,     tCCD_L idle  tRCD idle    T
 7    on      74.16%  1.482    0.101   1,260/1,821    14.3/13.3%   8.1/8.7%     38.5%     2.55        100.01%
 7    off     85.46%  1.709    0.086   951/2,109      10.2/9.9%    2.9/2.6%     not run   not run     not run
 8    on      72.90%  1.458    0.083   1,630/870      15.0/14.5%   8.6/8.7%     37.6%     2.59        99.97%
+8    ba      87.51%  1.750    0.056   1,029/571      not run      not run      38.0%     2.39        99.94%
 8    ba[1]   89.78%  1.796    0.054   901/657        6.7/6.6%     2.2/2.0%     38.3%     2.36        99.98%
 8    off     91.83%  1.837    0.049   822/466        5.4/5.3%     1.6/1.5%     38.2%     2.43        99.97%
 ===  ======  ======  =======  ======  =============  ===========  ===========  ========  ==========  ========
@@ -498,23 +500,27 @@ Three things decide the result:
   of its own stream, so two streams meet in one bank group for some steps, and their order changes
   again at every row crossing. With map 8 the hash costs 19 points, as tCCD_L and tRCD.
 
-Map 8 without the hash is the default. It keeps each port on one page per pseudo-channel for eight
-bursts, which gives the fewest activates (0.049 per beat). On further seeds of ``perf_stream``, run
-with the same harness outside ``make test``, it gave:
+Map 8 keeps each port on one page per pseudo-channel for eight bursts, which gives the fewest
+activates (0.049 per beat without the hash). On further seeds of ``perf_stream``, run with the same
+harness outside ``make test``, it gave:
 
 =======================  ========================================================
 Map and hash             DFI data phases busy, seeds 2 to 8
 =======================  ========================================================
 8, off                   92.32%, 89.22%, 93.16%, 88.47%, 92.11%, 90.68%, 91.47%
 8, ba[1]                 93.31%, 92.60% (seeds 2 and 3)
+8, ba                    80.07%, 87.36% (seeds 2 and 3)
 1, off                   83.91%, 89.34%, 82.42%, 89.91% (seeds 2 to 5)
 1, on                    80.18%, 79.30%, 80.40%, 79.55% (seeds 2 to 5)
 =======================  ========================================================
 
-Note that without the hash, streams whose bases differ only in row bits use the same banks in the
-same order and conflict at every step. For such traffic HASH_EN can be set, at the cost of the
-streaming figure (72.90% with map 8). The mask 0x7FFF on ba[1] alone puts streams whose rows
-differ in an odd number of bits in different banks, and it also met target 1 on seeds 1 to 3.
+Without any hash, streams whose bases differ only in row bits use the same banks in the same order
+and conflict at every step, which is the case the hash exists for. The default is therefore map 8
+with the mask 0x7FFF on ba[1] alone. It puts streams whose rows differ in an odd number of bits in
+different banks and leaves the bank groups of every stream in their fixed order. It meets target 1
+on seeds 1 to 3 and targets 2 and 3 on seed 1. Hashing both bank bits (``ba``) met target 1 on
+seeds 1 and 3 but not on seed 2, and the full hash costs 19 points. Traffic of many streams from
+row-aligned bases can take the full hash at that cost.
 
 AXI behaviour
 -------------
@@ -1543,11 +1549,11 @@ MAP_HASH[i] (0x0E0 + 4i, i = 0 to 3) and MAP_CTRL (0x0F0)
 =============  ======  ======  ======  ==============================================
 Field          Bits    Reset   Access  Meaning
 =============  ======  ======  ======  ==============================================
-MAP_HASH[0]    [14:0]  0x1111  RW      Row bits folded into ba[0]
-MAP_HASH[1]    [14:0]  0x2222  RW      Row bits folded into ba[1]
-MAP_HASH[2]    [14:0]  0x4444  RW      Row bits folded into bg[0]
-MAP_HASH[3]    [14:0]  0x0888  RW      Row bits folded into bg[1]
-HASH_EN        [0]     0       RW      Bank hash enabled (MAP_CTRL)
+MAP_HASH[0]    [14:0]  0x0000  RW      Row bits folded into ba[0]
+MAP_HASH[1]    [14:0]  0x7FFF  RW      Row bits folded into ba[1]
+MAP_HASH[2]    [14:0]  0x0000  RW      Row bits folded into bg[0]
+MAP_HASH[3]    [14:0]  0x0000  RW      Row bits folded into bg[1]
+HASH_EN        [0]     1       RW      Bank hash enabled (MAP_CTRL)
 =============  ======  ======  ======  ==============================================
 
 Locked after INIT_STARTED. No value gives PSLVERR.

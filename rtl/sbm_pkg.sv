@@ -530,8 +530,9 @@ package sbm_pkg;
   } addr_map_t;
 
   // Block address bit a[0] selects the PC, a[5:1] the column, a[7:6] the bank group, a[9:8] the
-  // bank and a[24:10] the row. The hash is off at reset, because it breaks the fixed bank distance
-  // between streams that advance together, and they then meet in one bank group.
+  // bank and a[24:10] the row. Only ba[1] is hashed at reset. A hash of the bank group bits breaks
+  // the fixed bank-group distance between streams that advance together, which then meet in one
+  // bank group.
   localparam addr_map_t ADDR_MAP_DEFAULT = '{
       sel: '{
           pc: 5'd0,
@@ -556,8 +557,8 @@ package sbm_pkg;
               5'd10
           }
       },
-      hash_en: 1'b0,
-      hash_mask: '{15'h0888, 15'h4444, 15'h2222, 15'h1111}
+      hash_en: 1'b1,
+      hash_mask: '{15'h0000, 15'h0000, 15'h7FFF, 15'h0000}
   };
 
   // INIT TABLE

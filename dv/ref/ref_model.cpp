@@ -34,11 +34,11 @@ AddressMap AddressMap::defaults() {
   const uint8_t select[kFields] = {0, 6, 7, 8, 9, 1, 2, 3, 4, 5, 10, 11, 12, 13, 14, 15, 16,
                                    17, 18, 19, 20, 21, 22, 23, 24};
   std::copy(select, select + kFields, map.select);
-  map.hash[0] = 0x1111;
-  map.hash[1] = 0x2222;
-  map.hash[2] = 0x4444;
-  map.hash[3] = 0x0888;
-  map.hash_enable = false;
+  map.hash[0] = 0;
+  map.hash[1] = 0x7fff;
+  map.hash[2] = 0;
+  map.hash[3] = 0;
+  map.hash_enable = true;
   return map;
 }
 

@@ -36,7 +36,7 @@ constexpr uint32_t kTimingReset[23] = {20, 20, 48, 68, 4, 6, 24, 2, 4, 4, 12, 8,
 constexpr unsigned kTimingBits[23] = {8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 16, 10, 10, 8, 10, 8, 8};
 constexpr uint32_t kMapSelReset[7] = {0x08070600, 0x03020109, 0x0B0A0504, 0x0F0E0D0C, 0x13121110, 0x17161514,
                                       0x00000018};
-constexpr uint32_t kMapHashReset[4] = {0x1111, 0x2222, 0x4444, 0x0888};
+constexpr uint32_t kMapHashReset[4] = {0, 0x7fff, 0, 0};
 constexpr uint32_t kInitWord0Reset[16] = {0x30, 0x33, 0x36, 0x136, 0x236, 0x336, 0x35, 0x1035};
 constexpr uint32_t kInitWaitReset[16] = {16, 20, 12, 12, 12, 12, 504, 504};
 
@@ -87,7 +87,7 @@ std::vector<Field> register_table() {
     add("MAP_HASH[" + std::to_string(i) + "]", 0x0e0 + 4 * i, 0, 15, kMapHashReset[i], Access::kRw, SBM_MAP_HASH(i),
         SBM_MAP_HASH_MASK);
   }
-  add("MAP_CTRL.HASH_EN", 0x0f0, 0, 1, 0, Access::kRw, SBM_MAP_CTRL, SBM_MAP_CTRL_HASH_EN);
+  add("MAP_CTRL.HASH_EN", 0x0f0, 0, 1, 1, Access::kRw, SBM_MAP_CTRL, SBM_MAP_CTRL_HASH_EN);
   for (unsigned e = 0; e < 16; e++) {
     std::string entry = "INIT[" + std::to_string(e) + "].";
     uint32_t word0 = 0x100 + 8 * e;

@@ -129,7 +129,7 @@ module tb_regs;
       32'h0807_0600, 32'h0302_0109, 32'h0B0A_0504, 32'h0F0E_0D0C, 32'h1312_1110, 32'h1716_1514,
       32'h0000_0018
   };
-  logic [31:0] map_hash_reset[4] = '{32'h1111, 32'h2222, 32'h4444, 32'h0888};
+  logic [31:0] map_hash_reset[4] = '{32'h0, 32'h7FFF, 32'h0, 32'h0};
   logic [31:0] init_word0_reset[16] = '{
       32'h30, 32'h33, 32'h36, 32'h136, 32'h236, 32'h336, 32'h35, 32'h1035, 0, 0, 0, 0, 0, 0, 0, 0
   };
@@ -232,7 +232,7 @@ module tb_regs;
     for (int i = 0; i < NUM_TIMING_REGS; i++) rd_check(12'h040 + 12'(4 * i), timing_reset[i]);
     for (int k = 0; k < 7; k++) rd_check(12'h0C0 + 12'(4 * k), map_sel_reset[k]);
     for (int i = 0; i < 4; i++) rd_check(12'h0E0 + 12'(4 * i), map_hash_reset[i]);
-    rd_check(12'h0F0, 32'h0);
+    rd_check(12'h0F0, 32'h1);
     for (int e = 0; e < 16; e++) begin
       rd_check(12'h100 + 12'(8 * e), init_word0_reset[e]);
       rd_check(12'h104 + 12'(8 * e), init_word1_reset[e]);
@@ -251,8 +251,8 @@ module tb_regs;
     check(cfg.pd_enable && cfg.pd_idle_cycles == 256 && !cfg.sr_request, "cfg power reset");
     check(cfg.timing.rcd == 20 && cfg.timing.refi == 5616 && cfg.timing.xs == 520 &&
           cfg.timing.mrd == 12, "cfg timing reset");
-    check(!cfg.map.hash_en && cfg.map.hash_mask[0] == 15'h1111 && cfg.map.hash_mask[3] == 15'h0888,
-          "cfg hash reset");
+    check(cfg.map.hash_en && cfg.map.hash_mask[0] == 15'h0 && cfg.map.hash_mask[1] == 15'h7FFF &&
+          cfg.map.hash_mask[3] == 15'h0, "cfg hash reset");
     check(cfg.map.sel.pc == 0 && cfg.map.sel.bg[0] == 6 && cfg.map.sel.bg[1] == 7 &&
           cfg.map.sel.ba[0] == 8 && cfg.map.sel.ba[1] == 9 && cfg.map.sel.col[0] == 1 &&
           cfg.map.sel.col[4] == 5 && cfg.map.sel.row[0] == 10 && cfg.map.sel.row[14] == 24,
@@ -388,10 +388,10 @@ module tb_regs;
     wr(12'h0C4, 32'h0504_0309, 1'b0);
 
     // MAP_HASH and MAP_CTRL
-    wr(12'h0E4, 32'hFFFF_FFFF, 1'b0);
-    rd_check(12'h0E4, 32'h7FFF);
-    check(cfg.map.hash_mask[1] == 15'h7FFF, "cfg hash after write");
-    wr(12'h0E4, 32'h2222, 1'b0);
+    wr(12'h0E4, 32'hFFFF_AAAA, 1'b0);
+    rd_check(12'h0E4, 32'h2AAA);
+    check(cfg.map.hash_mask[1] == 15'h2AAA, "cfg hash after write");
+    wr(12'h0E4, 32'h7FFF, 1'b0);
     wr(12'h0F0, 32'hFFFF_FFFE, 1'b0);
     rd_check(12'h0F0, 32'h0);
     check(!cfg.map.hash_en, "cfg hash enable after write");
@@ -461,7 +461,7 @@ module tb_regs;
     wr(12'h174, 32'h1, 1'b1);
     rd_check(12'h040, 32'd20);
     rd_check(12'h098, 32'd12);
-    rd_check(12'h0E0, 32'h1111);
+    rd_check(12'h0E0, 32'h0);
     rd_check(12'h0F0, 32'h1);
     rd_check(12'h100, 32'h30);
     rd_check(12'h104, 32'd16);
