@@ -25,6 +25,7 @@ FILE_TESTS = {
     "rtl/sbm_addr_map.sv": "unit/axi_port",
     "rtl/sbm_axi_port.sv": "unit/axi_port",
     "rtl/sbm_axi_port_read.sv": "unit/axi_port",
+    "rtl/sbm_axi_port_split.sv": "unit/axi_port",
     "rtl/sbm_port_arb.sv": "unit/port_arb",
     "rtl/sbm_read_return.sv": "unit/read_return",
     "rtl/sbm_read_return_pc.sv": "unit/read_return",
@@ -33,8 +34,9 @@ FILE_TESTS = {
     "rtl/sbm_read_queue.sv": "unit/queues",
     "rtl/sbm_write_queue.sv": "unit/queues",
     "rtl/sbm_ram_1r1w.sv": "unit/queues",
-    "rtl/sbm_page_policy.sv": "unit/pc",
+    "rtl/sbm_page_policy.sv": "unit/page_policy",
     "rtl/sbm_scheduler.sv": "unit/pc",
+    "rtl/sbm_sched_batch.sv": "unit/pc",
     "rtl/sbm_sched_col_pick.sv": "unit/pc",
     "rtl/sbm_sched_issue_pipe.sv": "unit/pc",
     "rtl/sbm_pc.sv": "unit/pc",
@@ -43,6 +45,10 @@ FILE_TESTS = {
     "rtl/sbm_init_power.sv": "unit/init_power",
     "rtl/sbm_dfi_mux.sv": "unit/init_power",
     "rtl/sbm_regs.sv": "unit/regs",
+    "rtl/sbm_ecc_regs.sv": "unit/regs",
+    "rtl/sbm_ecc_encode.sv": "unit/ecc",
+    "rtl/sbm_ecc_decode.sv": "unit/ecc",
+    "rtl/sbm_ecc_wrdata.sv": "unit/ecc_wrdata",
     "rtl/sbm_counters.sv": "unit/regs",
     "rtl/sbm_top.sv": "random_mix",
     "rtl/sbm_rst_sync.sv": "reset_first_access",
@@ -189,16 +195,22 @@ def statement_of(text, index):
 
 # Control and other lines are pooled across all units, each pool is ordered once by shuf, and
 # the first rows of each are taken, so that half of the faults sit in control logic.
-def candidates():
-    """Candidate lines split into control and other, in file-list and line order."""
+def candidates(only=None):
+    """Candidate lines split into control and other, in file-list and line order. With only,
+    a map of file to line ranges (None for the whole file), lines elsewhere are left out."""
     control, other = [], []
     for name in rtl_files():
+        if only is not None and name not in only:
+            continue
         text = (ROOT / name).read_text().splitlines()
         dead = dead_lines(name, text)
         keys = [(line.strip(), previous_code(text, index)) for index, line in enumerate(text)]
         for index, line in enumerate(text):
             code = code_of(line)
             if index + 1 in dead or not is_logic(code) or not sites(code):
+                continue
+            if only is not None and only[name] is not None and not any(
+                    first <= index + 1 <= last for first, last in only[name]):
                 continue
             old, context = keys[index]
             if keys.count(keys[index]) != 1:
@@ -250,11 +262,35 @@ def mutate(entry, chooser):
     return name, line[:start] + replacement + line[end:]
 
 
+def parse_only(specs):
+    """{file: [(first, last), ...] or None} from FILE or FILE:FIRST-LAST,FIRST-LAST."""
+    if not specs:
+        return None
+    only = {}
+    for spec in specs:
+        name, _, ranges = spec.partition(":")
+        if name not in FILE_TESTS:
+            raise SystemExit(f"draw: {name} is not a file of the design")
+        if not ranges:
+            only[name] = None
+            continue
+        spans = []
+        for part in ranges.split(","):
+            match = re.fullmatch(r"(\d+)-(\d+)", part)
+            if not match:
+                raise SystemExit(f"draw: bad line range '{part}' (want FIRST-LAST)")
+            spans.append((int(match.group(1)), int(match.group(2))))
+        only[name] = (only.get(name) or []) + spans
+    return only
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults into the mutant table.")
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--add", type=int, default=0,
                         help="append this many rows to an existing table")
+    parser.add_argument("--only", action="append", metavar="FILE[:FIRST-LAST,...]",
+                        help="draw only from this file, or from these lines of it (repeatable)")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, write nothing")
     args = parser.parse_args()
 
@@ -267,7 +303,7 @@ def main():
 
     # DRAW
     taken = {(row["file"], row["old"], row["context"]) for row in rows}
-    control, other = candidates()
+    control, other = candidates(parse_only(args.only))
     control = [e for e in control if (e["file"], e["old"], e["context"]) not in taken]
     other = [e for e in other if (e["file"], e["old"], e["context"]) not in taken]
     # Added rows keep the whole table half control logic.
