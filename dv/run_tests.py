@@ -30,6 +30,7 @@ TOP_RUN_TIMEOUT_S = 300
 CORES = len(os.sched_getaffinity(0))
 VERILATOR_JOBS = "1"  # a unit build runs beside other jobs, and one file takes most of its time
 TIMES = LOGS / "times.json"
+STEPS = LOGS / "steps.json"  # wall and CPU seconds of every build and run of the last call
 
 # Unit testbenches run for seconds, so their C++ is built with little optimisation to save build
 # time, and Verilator splits its long functions, because clang takes far longer on one long
@@ -143,28 +144,40 @@ def stop_tree(pid):
             pass
 
 
-def run_logged(command, log_path, timeout):
-    """Run a command from the repository root; return (exit status, output)."""
+def run_logged(command, log_path, timeout, usage=None):
+    """Run a command from the repository root; return (exit status, output). The CPU seconds of
+    the command and of every process it waited for go into usage["cpu"], where given."""
     log_path.parent.mkdir(parents=True, exist_ok=True)
+    cpu = 0.0
     try:
-        with subprocess.Popen(
-            command,
-            cwd=ROOT,
-            stdout=subprocess.PIPE,
-            stderr=subprocess.STDOUT,
-            text=True,
-            errors="replace",
-        ) as process:
-            try:
-                output, _ = process.communicate(timeout=timeout)
-                status = process.returncode
-            except subprocess.TimeoutExpired:
-                # A time-out also stops the compilers and simulators that the command started.
-                stop_tree(process.pid)
-                output, _ = process.communicate()
-                status, output = -1, (output or "") + f"\ntimeout after {timeout} s\n"
+        process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT)
     except OSError as error:
         status, output = -1, f"cannot run {command[0]}: {error}\n"
+    else:
+        # The child is reaped with wait4 rather than by Popen, because only wait4 reports the
+        # CPU time of the whole tree. A time-out also stops the compilers and simulators that the
+        # command started.
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            stop_tree(process.pid)
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        try:
+            output = process.stdout.read().decode(errors="replace")
+            _, wait_status, rusage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+            process.stdout.close()
+        status = process.returncode = os.waitstatus_to_exitcode(wait_status)
+        cpu = rusage.ru_utime + rusage.ru_stime
+        if expired.is_set():
+            status, output = -1, output + f"\ntimeout after {timeout} s\n"
+    if usage is not None:
+        usage["cpu"] = cpu
     log_path.write_text(" ".join(shlex.quote(c) for c in command) + "\n" + output)
     return status, output
 
@@ -314,7 +327,7 @@ def main():
 
     # A coverage build goes into a folder of its own, because make would take a plain top
     # harness as up to date.
-    global BUILD, LOGS, TIMES
+    global BUILD, LOGS, TIMES, STEPS
     extra_flags = shlex.split(args.vflags)
     top_flags = extra_flags
     if args.build:
@@ -323,6 +336,7 @@ def main():
         BUILD = (ROOT / args.coverage).resolve()
     LOGS = BUILD / "logs"
     TIMES = LOGS / "times.json"
+    STEPS = LOGS / "steps.json"
     use_cache(BUILD / "ccache")
     cache_start = cache_counts()
     if args.coverage:
@@ -387,11 +401,13 @@ def main():
         start = time.monotonic()
         (BUILD / key).parent.mkdir(parents=True, exist_ok=True)
         timeout = TOP_BUILD_TIMEOUT_S if key == "top" else UNIT_BUILD_TIMEOUT_S
-        status, _ = run_logged(builds[key], build_log(key), timeout)
+        usage = {}
+        status, _ = run_logged(builds[key], build_log(key), timeout, usage)
         seconds = time.monotonic() - start
         with state:
-            steps.append((seconds, f"build {key}"))
-            print(f"build {key}: {'ok' if status == 0 else 'FAILED'} ({seconds:.1f} s)")
+            steps.append((seconds, usage["cpu"], f"build {key}"))
+            print(f"build {key}: {'ok' if status == 0 else 'FAILED'} ({seconds:.1f} s, "
+                  f"{usage['cpu']:.1f} s CPU)")
             if status != 0:
                 build_failure[key] = "build failed"
                 print_tail(build_log(key))
@@ -404,18 +420,19 @@ def main():
     def run(test):
         log = LOGS / f"{test.name.replace('/', '_')}.{test.seed}.log"
         start = time.monotonic()
+        usage = {"cpu": 0.0}
         if test.build_key in build_failure:
             reason, log, seconds = build_failure[test.build_key], build_log(test.build_key), 0.0
         else:
-            status, output = run_logged(test.command, log, test.timeout)
+            status, output = run_logged(test.command, log, test.timeout, usage)
             reason, seconds = judge(test, status, output), time.monotonic() - start
         with state:
-            report(test, reason, log, seconds)
+            report(test, reason, log, seconds, usage["cpu"])
 
-    def report(test, reason, log, seconds):
+    def report(test, reason, log, seconds, cpu):
         if test.build_key not in build_failure:
             times[test.label] = round(seconds, 1)
-            steps.append((seconds, f"run {test.label}"))
+            steps.append((seconds, cpu, f"run {test.label}"))
         issue = known_reason(known, test)
         if reason is None:
             counts["passed"] += 1
@@ -468,9 +485,17 @@ def main():
     TIMES.parent.mkdir(parents=True, exist_ok=True)
     TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
-    print("longest steps:")
-    for seconds, label in sorted(steps, reverse=True)[:20]:
-        print(f"  {seconds:7.1f} s  {label}")
+    # Wall time swells on a loaded machine, so each step also gives its CPU seconds, which the
+    # budget of CI is counted in.
+    STEPS.write_text(json.dumps({label: {"wall": round(seconds, 1), "cpu": round(cpu, 1)}
+                                 for seconds, cpu, label in steps}, indent=1, sort_keys=True)
+                     + "\n")
+    print("longest steps (wall, CPU):")
+    for seconds, cpu, label in sorted(steps, reverse=True)[:20]:
+        print(f"  {seconds:7.1f} s {cpu:7.1f} s  {label}")
+    builds_cpu = sum(cpu for _, cpu, label in steps if label.startswith("build "))
+    runs_cpu = sum(cpu for _, cpu, label in steps if label.startswith("run "))
+    print(f"CPU: builds {builds_cpu:.0f} s, runs {runs_cpu:.0f} s")
     print(f"{passed} passed, {failed} failed, {known_failed} known")
     unreported = len(tests) - passed - failed - known_failed
     for error in runner_errors:
