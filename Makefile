@@ -78,8 +78,11 @@ formal:
 	wait $$proofs || status=1; exit $$status
 
 # PLANTED FAULTS
+# The baseline of a unit test runs on the unit build of the last make test, where that build is
+# current, instead of building the unchanged unit again.
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --parallel $(JOBS) --jobs 1
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --parallel $(JOBS) --jobs 1 \
+	  --reuse $(BUILD)/cov
 
 # COVERAGE
 coverage:

@@ -174,6 +174,11 @@ def run_test(tree, test_name, jobs, reference=None, times=None):
     if leaks:
         print(f"{tree.name}: {' '.join(leaks[:4])} name another copy", flush=True)
         return "build-error"
+    return run_seeds(runner, tests, reference, times)
+
+
+def run_seeds(runner, tests, reference, times):
+    """Outcome per seed of tests whose build is done, as for run_test."""
     seeds = {}
     for test in tests:
         if reference is not None and reference.get(test.seed) != "pass":
@@ -191,11 +196,65 @@ def run_test(tree, test_name, jobs, reference=None, times=None):
     return seeds
 
 
-def baseline(build, test_name, jobs, revision):
+def current_build(folder, name):
+    """True where the unit testbench in folder was built from the sources as they are now.
+    Verilator records the size and modification time of every file it read, and each must be
+    unchanged, and the binary must be linked after that record was written."""
+    record = folder / f"Vtb_{name}__verFiles.dat"
+    binary = folder / f"Vtb_{name}"
+    if not record.is_file() or not binary.is_file():
+        return False
+    if binary.stat().st_mtime_ns < record.stat().st_mtime_ns:
+        return False
+    sources = 0
+    for line in record.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0] != "S":
+            continue
+        path = Path(line.rsplit('"', 2)[-2])
+        path = path if path.is_absolute() else ROOT / path
+        size, mtime_ns = int(fields[1]), int(fields[5]) * 1_000_000_000 + int(fields[6])
+        try:
+            now = path.stat()
+        except OSError:
+            return False
+        if now.st_size != size or now.st_mtime_ns != mtime_ns:
+            return False
+        sources += 1
+    return sources > 0
+
+
+def reused_baseline(test_name, jobs, reuse):
+    """Seeds of a unit test on the unit build of an earlier make test in the folder reuse, or None
+    where that build is missing or older than its sources. Only the working tree is compared,
+    and top-level builds, which count coverage there, are never taken."""
+    if not test_name.startswith("unit/"):
+        return None
+    runner = load_runner(ROOT, jobs)
+    runner.BUILD = reuse
+    runner.LOGS = reuse / "logs" / "mutant_baseline"
+    unit, _ = runner.unit_tests([], regress=True)
+    tests = [test for test in unit if test.name == test_name]
+    if not tests or not current_build(reuse / test_name, test_name.split("/", 1)[1]):
+        return None
+    times = {}
+    seeds = run_seeds(runner, tests, None, times)
+    print(f"baseline {test_name:22} on the build of {reuse.relative_to(ROOT)} took "
+          f"{seconds(times)}", flush=True)
+    return seeds
+
+
+def baseline(build, test_name, jobs, revision, reuse=None):
     """Seeds of the test on the unchanged RTL, cached per test and commit."""
     cache = build / "baseline" / (revision or "tree") / f"{test_name.replace('/', '_')}.json"
     if cache.exists():
         return json.loads(cache.read_text())
+    if reuse is not None and revision is None:
+        seeds = reused_baseline(test_name, jobs, reuse)
+        if seeds is not None:
+            cache.parent.mkdir(parents=True, exist_ok=True)
+            cache.write_text(json.dumps(seeds))
+            return seeds
     tree = build / "baseline" / test_name.replace("/", "_")
     make_tree(tree, revision)
     times = {}
@@ -261,6 +320,9 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
     parser.add_argument("--build-timeout", type=int, default=0, help="seconds a build may take")
+    parser.add_argument("--reuse", metavar="DIR",
+                        help="run the baselines of unit tests on the current unit builds of an "
+                        "earlier make test in DIR, where there are any")
     parser.add_argument("--test", help="run the selected rows against this test instead of "
                         "their own, to time another test (never recorded)")
     args = parser.parse_args()
@@ -313,7 +375,8 @@ def main():
     references = {}
     times = {row["id"]: {} for row in selected}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        pending = {pool.submit(baseline, build, name, args.jobs, args.revision): name
+        reuse = (ROOT / args.reuse).resolve() if args.reuse else None
+        pending = {pool.submit(baseline, build, name, args.jobs, args.revision, reuse): name
                    for name in sorted({row["test"] for row in selected})}
         while pending:
             done, _ = concurrent.futures.wait(pending,
