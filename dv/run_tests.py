@@ -46,13 +46,20 @@ CLANG = next(filter(None, map(shutil.which, ["clang++", "clang++-19", "clang++-1
 UNIT_CXX = f"CXX={CLANG} LINK={CLANG} CFG_CXXFLAGS_COROUTINES=-std=c++20" if CLANG else ""
 
 # A compiler cache where one is installed. A unit testbench built again from the same sources and
-# flags, as the planted faults do for their reference run, is then found there, and so is the
-# Verilator runtime of every build. The cache keys on the preprocessed source and the flags, so a
-# changed module is always compiled again. The grouping of the C++ files is fixed, because
-# Verilator would follow the job count otherwise.
+# flags is then found there, and so is the Verilator runtime of every build. The cache keys on the
+# preprocessed source and the flags, so a changed module is always compiled again. The grouping of
+# the C++ files is fixed, because Verilator would follow the job count otherwise.
 UNIT_GROUPS = "2"
 CCACHE = shutil.which("ccache")
 UNIT_CACHE = "OBJCACHE=ccache" if CCACHE else ""
+
+# A unit whose planted faults run in CI is built file by file and without a precompiled header,
+# which the copies of the planted faults cannot share. A faulty copy then finds in the cache every
+# file of this build that its fault leaves unchanged. On unit/axi_port a fault changed one file of
+# 26, and its copy took 19 s of CPU against 148 s for the grouped build, while the build of the
+# unchanged unit took 277 s.
+MUTANT_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-fsyntax-only"
 
 # Verilator writes its headers just before it compiles them, and the cache would pass over every
 # precompiled header as too new. Clang must also leave the time out of the precompiled header,
@@ -188,11 +195,13 @@ def unit_tests(extra_flags, regress=False):
     tests, builds = [], {}
     if not UNIT_DIR.is_dir():
         return tests, builds
+    shared = set(read_lines(MUTANT_UNITS)) if CCACHE else set()
     for folder in sorted(p for p in UNIT_DIR.iterdir() if p.is_dir()):
         name = folder.name
         files = folder / "files.f"
         mdir = BUILD / "unit" / name
         key = f"unit/{name}"
+        groups, pch = ("0", NO_PCH) if key in shared else (UNIT_GROUPS, "")
         builds[key] = (
             [
                 "verilator",
@@ -202,10 +211,10 @@ def unit_tests(extra_flags, regress=False):
                 "-j",
                 VERILATOR_JOBS,
                 "--output-groups",
-                UNIT_GROUPS,
+                groups,
                 *UNIT_SPLIT,
                 "-MAKEFLAGS",
-                f"{UNIT_OPT} {UNIT_CXX} {UNIT_CACHE}".strip(),
+                " ".join(filter(None, [UNIT_OPT, UNIT_CXX, UNIT_CACHE, pch])),
                 *UNIT_CFLAGS,
                 *extra_flags,
                 "-f",
@@ -263,9 +272,11 @@ def top_tests(extra_flags, jobs=2, regress=False):
 
 
 def use_cache(folder):
-    """Keep the compiler cache in folder, unless the caller has chosen one."""
+    """Keep the compiler cache in folder, unless the caller has chosen one. Paths are hashed
+    relative to the repository, which holds every build folder and the copies of the planted
+    faults, so that these find the objects of make test."""
     os.environ.setdefault("CCACHE_DIR", str(folder))
-    os.environ.setdefault("CCACHE_BASEDIR", str(folder.parent))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
     for name, value in CCACHE_SETTINGS.items():
         os.environ.setdefault(name, value)
 

@@ -25,7 +25,8 @@ COPIES = None  # folder of every copy, set from --build
 # The copies are built through the compiler cache without a precompiled header. A cached header
 # would name the files of the copy that made it, which may be gone or hold another fault. Without
 # one, no compile reads a file of another copy, and a cached object is found only for the same
-# preprocessed source and flags. The syntax check stands in for the header's build rule.
+# preprocessed source and flags. The syntax check stands in for the header's build rule. The
+# units of CI are built so in make test as well, and their objects are found by the copies.
 NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-fsyntax-only"
 
 
@@ -122,20 +123,22 @@ def without_pch(command):
 
 
 def foreign_paths(tree, folder):
-    """Build outputs of a copy that name a path of another copy, as a check on the cache."""
-    others = str(COPIES or tree.parent).encode() + b"/"
+    """Build outputs of a copy that name a path of another copy or of a build of the repository,
+    as a check on the cache."""
+    others = {str(COPIES or tree.parent).encode() + b"/", str(ROOT / "build").encode() + b"/"}
     own = str(tree).encode() + b"/"
     found = []
     for path in folder.rglob("*"):
         if path.suffix not in (".o", ".d", ".a") or not path.is_file():
             continue
         data = path.read_bytes()
-        start = data.find(others)
-        while start != -1:
-            if not data.startswith(own, start):
+        for other in others:
+            start = data.find(other)
+            while start != -1 and data.startswith(own, start):
+                start = data.find(other, start + 1)
+            if start != -1:
                 found.append(path.name)
                 break
-            start = data.find(others, start + 1)
     return found
 
 
@@ -361,12 +364,12 @@ def main():
         for row in selected:
             row["test"] = args.test
 
-    # Paths under the folder of the copies are hashed relative to the build folder, so that each
-    # copy finds the objects of the reference build that its fault leaves unchanged.
-    os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
-    os.environ["CCACHE_BASEDIR"] = str(build)
-    os.environ["CCACHE_SLOPPINESS"] = "include_file_mtime,include_file_ctime,time_macros"
+    # Paths are hashed relative to the repository, as in make test, so that each copy finds the
+    # objects of the unit build of make test, or of its baseline, that its fault leaves unchanged.
     runner = load_runner(ROOT, args.jobs)
+    os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
+    os.environ["CCACHE_BASEDIR"] = str(ROOT)
+    os.environ.update(runner.CCACHE_SETTINGS)
     cache_start = runner.cache_counts()
 
     # BASELINES AND MUTANTS
