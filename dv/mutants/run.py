@@ -4,6 +4,7 @@ import concurrent.futures
 import importlib.util
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -188,8 +189,14 @@ def run_seeds(runner, tests, reference, times):
             continue
         log = runner.LOGS / f"{test.name.replace('/', '_')}.{test.seed}.log"
         start = time.monotonic()
-        status, output = runner.run_logged(test.command, log, test.timeout)
+        if reference is not None and test.name.startswith("unit/"):
+            status, output = run_to_first_error(runner, test, log)
+        else:
+            status, output = runner.run_logged(test.command, log, test.timeout)
         times[test.seed] = time.monotonic() - start
+        if status == FIRST_ERROR:
+            seeds[test.seed] = "fail"
+            break
         if status == -1 and "timeout after" in output:
             seeds[test.seed] = "timeout"
         else:
@@ -197,6 +204,51 @@ def run_seeds(runner, tests, reference, times):
         if reference is not None and seeds[test.seed] == "fail":
             break
     return seeds
+
+
+# A unit testbench prints a line with ERROR for each failing check, after counting it, and ends
+# with a nonzero error count, so the first such line decides a faulty copy's seed. The run is
+# stopped there, because a fault that stalls the unit sends every later phase of the testbench
+# to its drain limit, which under load outlasted the wall-clock limit of a run.
+FIRST_ERROR = -2
+ERROR_LINE = re.compile(r"\bERROR\b")
+
+
+def run_to_first_error(runner, test, log):
+    """(status, output) of a unit test on a faulty copy; the status is FIRST_ERROR where the run
+    was stopped at its first failing check."""
+    log.parent.mkdir(parents=True, exist_ok=True)
+    process = subprocess.Popen(test.command, cwd=runner.ROOT, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace")
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        runner.stop_tree(process.pid)
+
+    timer = threading.Timer(test.timeout, expire)
+    timer.start()
+    lines = []
+    status = None
+    try:
+        for line in process.stdout:
+            lines.append(line)
+            if ERROR_LINE.search(line):
+                runner.stop_tree(process.pid)
+                status = FIRST_ERROR
+                lines.append("stopped at the first failing check\n")
+                break
+        process.stdout.close()
+        code = process.wait()
+    finally:
+        timer.cancel()
+    output = "".join(lines)
+    if status is None:
+        status = code
+        if expired.is_set():
+            status, output = -1, output + f"\ntimeout after {test.timeout} s\n"
+    log.write_text(" ".join(test.command) + "\n" + output)
+    return status, output
 
 
 def current_build(folder, name):
