@@ -59,6 +59,7 @@ UNIT_CACHE = "OBJCACHE=ccache" if CCACHE else ""
 # 26, and its copy took 19 s of CPU against 148 s for the grouped build, while the build of the
 # unchanged unit took 277 s.
 MUTANT_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+MUTANT_TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-fsyntax-only"
 
 # Verilator writes its headers just before it compiles them, and the cache would pass over every
@@ -189,13 +190,24 @@ def run_logged(command, log_path, timeout, usage=None):
     return status, output
 
 
+def mutant_units():
+    """Unit tests of CI that catch at least one planted fault of the table."""
+    tests = set()
+    if MUTANT_TABLE.exists():
+        for line in MUTANT_TABLE.read_text().splitlines():
+            fields = line.split("\t")
+            if not line.startswith("#") and len(fields) > 8:
+                tests.add(fields[8])
+    return tests & set(read_lines(MUTANT_UNITS))
+
+
 def unit_tests(extra_flags, regress=False):
     """One test per unit testbench folder and seed; returns (tests, builds). Without regress
     only the first seed of each unit runs."""
     tests, builds = [], {}
     if not UNIT_DIR.is_dir():
         return tests, builds
-    shared = set(read_lines(MUTANT_UNITS)) if CCACHE else set()
+    shared = mutant_units() if CCACHE else set()
     for folder in sorted(p for p in UNIT_DIR.iterdir() if p.is_dir()):
         name = folder.name
         files = folder / "files.f"
