@@ -4,6 +4,7 @@ import concurrent.futures
 import importlib.util
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -25,7 +26,8 @@ COPIES = None  # folder of every copy, set from --build
 # The copies are built through the compiler cache without a precompiled header. A cached header
 # would name the files of the copy that made it, which may be gone or hold another fault. Without
 # one, no compile reads a file of another copy, and a cached object is found only for the same
-# preprocessed source and flags. The syntax check stands in for the header's build rule.
+# preprocessed source and flags. The syntax check stands in for the header's build rule. The
+# units of CI are built so in make test as well, and their objects are found by the copies.
 NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-fsyntax-only"
 
 
@@ -122,20 +124,22 @@ def without_pch(command):
 
 
 def foreign_paths(tree, folder):
-    """Build outputs of a copy that name a path of another copy, as a check on the cache."""
-    others = str(COPIES or tree.parent).encode() + b"/"
+    """Build outputs of a copy that name a path of another copy or of a build of the repository,
+    as a check on the cache."""
+    others = {str(COPIES or tree.parent).encode() + b"/", str(ROOT / "build").encode() + b"/"}
     own = str(tree).encode() + b"/"
     found = []
     for path in folder.rglob("*"):
         if path.suffix not in (".o", ".d", ".a") or not path.is_file():
             continue
         data = path.read_bytes()
-        start = data.find(others)
-        while start != -1:
-            if not data.startswith(own, start):
+        for other in others:
+            start = data.find(other)
+            while start != -1 and data.startswith(own, start):
+                start = data.find(other, start + 1)
+            if start != -1:
                 found.append(path.name)
                 break
-            start = data.find(others, start + 1)
     return found
 
 
@@ -174,14 +178,25 @@ def run_test(tree, test_name, jobs, reference=None, times=None):
     if leaks:
         print(f"{tree.name}: {' '.join(leaks[:4])} name another copy", flush=True)
         return "build-error"
+    return run_seeds(runner, tests, reference, times)
+
+
+def run_seeds(runner, tests, reference, times):
+    """Outcome per seed of tests whose build is done, as for run_test."""
     seeds = {}
     for test in tests:
         if reference is not None and reference.get(test.seed) != "pass":
             continue
         log = runner.LOGS / f"{test.name.replace('/', '_')}.{test.seed}.log"
         start = time.monotonic()
-        status, output = runner.run_logged(test.command, log, test.timeout)
+        if reference is not None and test.name.startswith("unit/"):
+            status, output = run_to_first_error(runner, test, log)
+        else:
+            status, output = runner.run_logged(test.command, log, test.timeout)
         times[test.seed] = time.monotonic() - start
+        if status == FIRST_ERROR:
+            seeds[test.seed] = "fail"
+            break
         if status == -1 and "timeout after" in output:
             seeds[test.seed] = "timeout"
         else:
@@ -191,11 +206,110 @@ def run_test(tree, test_name, jobs, reference=None, times=None):
     return seeds
 
 
-def baseline(build, test_name, jobs, revision):
+# A unit testbench prints a line with ERROR for each failing check, after counting it, and ends
+# with a nonzero error count, so the first such line decides a faulty copy's seed. The run is
+# stopped there, because a fault that stalls the unit sends every later phase of the testbench
+# to its drain limit, which under load outlasted the wall-clock limit of a run.
+FIRST_ERROR = -2
+ERROR_LINE = re.compile(r"\bERROR\b")
+
+
+def run_to_first_error(runner, test, log):
+    """(status, output) of a unit test on a faulty copy; the status is FIRST_ERROR where the run
+    was stopped at its first failing check."""
+    log.parent.mkdir(parents=True, exist_ok=True)
+    process = subprocess.Popen(test.command, cwd=runner.ROOT, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace")
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        runner.stop_tree(process.pid)
+
+    timer = threading.Timer(test.timeout, expire)
+    timer.start()
+    lines = []
+    status = None
+    try:
+        for line in process.stdout:
+            lines.append(line)
+            if ERROR_LINE.search(line):
+                runner.stop_tree(process.pid)
+                status = FIRST_ERROR
+                lines.append("stopped at the first failing check\n")
+                break
+        process.stdout.close()
+        code = process.wait()
+    finally:
+        timer.cancel()
+    output = "".join(lines)
+    if status is None:
+        status = code
+        if expired.is_set():
+            status, output = -1, output + f"\ntimeout after {test.timeout} s\n"
+    log.write_text(" ".join(test.command) + "\n" + output)
+    return status, output
+
+
+def current_build(folder, name):
+    """True where the unit testbench in folder was built from the sources as they are now.
+    Verilator records the size and modification time of every file it read, and each must be
+    unchanged, and the binary must be linked after that record was written."""
+    record = folder / f"Vtb_{name}__verFiles.dat"
+    binary = folder / f"Vtb_{name}"
+    if not record.is_file() or not binary.is_file():
+        return False
+    if binary.stat().st_mtime_ns < record.stat().st_mtime_ns:
+        return False
+    sources = 0
+    for line in record.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0] != "S":
+            continue
+        path = Path(line.rsplit('"', 2)[-2])
+        path = path if path.is_absolute() else ROOT / path
+        size, mtime_ns = int(fields[1]), int(fields[5]) * 1_000_000_000 + int(fields[6])
+        try:
+            now = path.stat()
+        except OSError:
+            return False
+        if now.st_size != size or now.st_mtime_ns != mtime_ns:
+            return False
+        sources += 1
+    return sources > 0
+
+
+def reused_baseline(test_name, jobs, reuse):
+    """Seeds of a unit test on the unit build of an earlier make test in the folder reuse, or None
+    where that build is missing or older than its sources. Only the working tree is compared,
+    and top-level builds, which count coverage there, are never taken."""
+    if not test_name.startswith("unit/"):
+        return None
+    runner = load_runner(ROOT, jobs)
+    runner.BUILD = reuse
+    runner.LOGS = reuse / "logs" / "mutant_baseline"
+    unit, _ = runner.unit_tests([], regress=True)
+    tests = [test for test in unit if test.name == test_name]
+    if not tests or not current_build(reuse / test_name, test_name.split("/", 1)[1]):
+        return None
+    times = {}
+    seeds = run_seeds(runner, tests, None, times)
+    print(f"baseline {test_name:22} on the build of {reuse.relative_to(ROOT)} took "
+          f"{seconds(times)}", flush=True)
+    return seeds
+
+
+def baseline(build, test_name, jobs, revision, reuse=None):
     """Seeds of the test on the unchanged RTL, cached per test and commit."""
     cache = build / "baseline" / (revision or "tree") / f"{test_name.replace('/', '_')}.json"
     if cache.exists():
         return json.loads(cache.read_text())
+    if reuse is not None and revision is None:
+        seeds = reused_baseline(test_name, jobs, reuse)
+        if seeds is not None:
+            cache.parent.mkdir(parents=True, exist_ok=True)
+            cache.write_text(json.dumps(seeds))
+            return seeds
     tree = build / "baseline" / test_name.replace("/", "_")
     make_tree(tree, revision)
     times = {}
@@ -261,6 +375,9 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
     parser.add_argument("--build-timeout", type=int, default=0, help="seconds a build may take")
+    parser.add_argument("--reuse", metavar="DIR",
+                        help="run the baselines of unit tests on the current unit builds of an "
+                        "earlier make test in DIR, where there are any")
     parser.add_argument("--test", help="run the selected rows against this test instead of "
                         "their own, to time another test (never recorded)")
     args = parser.parse_args()
@@ -299,12 +416,12 @@ def main():
         for row in selected:
             row["test"] = args.test
 
-    # Paths under the folder of the copies are hashed relative to the build folder, so that each
-    # copy finds the objects of the reference build that its fault leaves unchanged.
-    os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
-    os.environ["CCACHE_BASEDIR"] = str(build)
-    os.environ["CCACHE_SLOPPINESS"] = "include_file_mtime,include_file_ctime,time_macros"
+    # Paths are hashed relative to the repository, as in make test, so that each copy finds the
+    # objects of the unit build of make test, or of its baseline, that its fault leaves unchanged.
     runner = load_runner(ROOT, args.jobs)
+    os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
+    os.environ["CCACHE_BASEDIR"] = str(ROOT)
+    os.environ.update(runner.CCACHE_SETTINGS)
     cache_start = runner.cache_counts()
 
     # BASELINES AND MUTANTS
@@ -313,7 +430,8 @@ def main():
     references = {}
     times = {row["id"]: {} for row in selected}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        pending = {pool.submit(baseline, build, name, args.jobs, args.revision): name
+        reuse = (ROOT / args.reuse).resolve() if args.reuse else None
+        pending = {pool.submit(baseline, build, name, args.jobs, args.revision, reuse): name
                    for name in sorted({row["test"] for row in selected})}
         while pending:
             done, _ = concurrent.futures.wait(pending,
