@@ -499,9 +499,10 @@ Findings against the code and its checks, after the reviews of the plan.
        (command delay 3) D 0 fails and D 2 passes. At WL 2 (command delay 4) RL 2 with D 0 passes.
        The specification supports RL 2 to 63 and any D from 0.
      - Read data lost or misplaced at short RL
-     - Not fixed. The read return must accept data RL + D after the RD at every command delay, or
-       the specification must bound RL + D from below for each class.
-     - ``timing_wl_long``, ``timing_wl_mid`` (third set, listed as known issues)
+     - The read issue leaves with the payload, two cycles after the issue registers. The command
+       delay is now set by the smaller of WL and RL, so below 8 CK of RL every command takes one or
+       both command stages and the read return holds the tag before the data can arrive.
+     - ``timing_wl_long``, ``timing_wl_mid`` (third set: WL 8 and WL 4 with RL 2 and D 0)
    * - K1
      - With ideal clocks run J misses 2,778 ps by 378.58 ps, twice the miss of run I, although it
        only moved the activate, hit and busy events of the scheduler to a decode of its issue

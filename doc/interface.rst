@@ -1796,19 +1796,19 @@ Measure                                                  Value
 =======================================================  ====================================
 Unloaded page-miss read, AR to R (AR to RD)              19 cycles (11)
 Unloaded page-hit read, AR to R (AR to RD)               14 cycles (6)
-Loaded mean over the window                              30.2 cycles, 73,478 beats
-Beats per port before the queue, queued, after RD        6.9, 7.1, 13.8
-DFI data phases busy                                     91.83%
-Column commands per pseudo-channel per cycle             1.837 (PC0 and PC1)
-Activates, and those that reopen the last closed row     3,599 and 1,288 (20.4 columns per ACT)
-Reopening activates inside a pair of bursts, across      822, 466
+Loaded mean over the window                              30.9 cycles, 71,841 beats
+Beats per port before the queue, queued, after RD        6.7, 7.4, 13.6
+DFI data phases busy                                     89.78%
+Column commands per pseudo-channel per cycle             1.796 (PC0 and PC1)
+Activates, and those that reopen the last closed row     3,890 and 1,557 (18.5 columns per ACT)
+Reopening activates inside a pair of bursts, across      901, 657
 PREs from expired holds (CNT_HOLD_PRE)                   0
 =======================================================  ====================================
 
 Release 1.0 measured 67.59%, a loaded mean of 42.3 cycles and 7,200 reopening activates of 10,274.
 The unloaded page hit is 8 cycles shorter. With the previous default map (map 1 of section Choice of
 the default map) the same RTL measured 80.24% and a loaded mean of 35.0 cycles, 1.5 cycles over the
-budget. The loaded mean is now 3.3 cycles under it.
+budget. The loaded mean is now 2.6 cycles under it.
 
 Idle data phases
 ~~~~~~~~~~~~~~~~
@@ -1834,16 +1834,16 @@ Cause (share of phases)    PC0         PC1
 =========================  ==========  ==========
 No read queued             0.00%       0.00%
 Write or turnaround        0.00%       0.00%
-Refresh                    0.01%       0.01%
-Bank not open              0.44%       0.34%
-Bank in tRCD               1.61%       1.53%
-tCCD_L, one bank group     5.41%       5.30%
+Refresh                    0.01%       0.00%
+Bank not open              0.41%       0.29%
+Bank in tRCD               2.23%       2.04%
+tCCD_L, one bank group     6.70%       6.59%
 Two reads from one port    0.01%       0.00%
-Ready, not issued          0.67%       0.98%
+Ready, not issued          0.83%       1.30%
 =========================  ==========  ==========
 
-Target 1 is met at 91.83%. Under the default map a port stays on one page per pseudo-channel for
-eight bursts, and the lookahead keeps that page open between them, so only 1,288 of the 3,599
+Target 1 is met at 89.78%. Under the default map a port stays on one page per pseudo-channel for
+eight bursts, and the lookahead keeps that page open between them, so only 1,557 of the 3,890
 activates reopen the row last closed in their bank. The largest cause left is tCCD_L: two ports
 whose streams are in one bank group of a pseudo-channel share its one column per cycle until one of
 them moves on. The figures of
