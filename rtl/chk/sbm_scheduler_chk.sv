@@ -329,8 +329,8 @@ module sbm_scheduler_chk
 
   // READ ISSUE BEHIND ITS COLUMN
   // The read issue leaves two cycles after the issue registers, and the commands skip two command
-  // stages from 8 CK of WL, one from 4 CK and none below, so a RD and its read issue are that many
-  // cycles apart in the same slot.
+  // stages when WL and RL are both 8 CK or more, one when the smaller is 4 CK or more and none
+  // below, so a RD and its read issue are that many cycles apart in the same slot.
   typedef struct packed {
     logic  read;
     bank_t bank;
@@ -345,7 +345,10 @@ module sbm_scheduler_chk
   column_seen_t [COL_SLOTS-1:0][2:1] seen_q;
   column_seen_t [COL_SLOTS-1:0]      seen_lagged;
 
-  assign lag_d = (cfg.timing.wl >= T_W'(8)) ? 2'd2 : (cfg.timing.wl >= T_W'(4)) ? 2'd1 : 2'd0;
+  logic [T_W-1:0] latency_min;
+
+  assign latency_min = (cfg.timing.rl < cfg.timing.wl) ? cfg.timing.rl : cfg.timing.wl;
+  assign lag_d = (latency_min >= T_W'(8)) ? 2'd2 : (latency_min >= T_W'(4)) ? 2'd1 : 2'd0;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_seen
     assign seen_now[s] = '{

@@ -472,8 +472,10 @@ module tb_pc;
   wrdata_phase_t [     LAG_MAX:0][NUM_PHASES-1:0] wrdata_history;
 
   function automatic int command_lag();
-    if (cfg.timing.wl >= 8) return 2;
-    if (cfg.timing.wl >= 4) return 1;
+    int latency_min;
+    latency_min = (cfg.timing.rl < cfg.timing.wl) ? int'(cfg.timing.rl) : int'(cfg.timing.wl);
+    if (latency_min >= 8) return 2;
+    if (latency_min >= 4) return 1;
     return 0;
   endfunction
 
