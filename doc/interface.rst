@@ -1384,7 +1384,12 @@ time and the long-run rate is never above one per SCRUB_INTERVAL cycles. A chang
 SCRUB_INTERVAL applies to the scrub that is being counted.
 
 The walk starts at block 0 (row 0, bank 0, column 0) after reset and moves on only when a scrub is
-taken, wrapping from the last block to block 0. Turning the scrub off (SCRUB_INTERVAL written with
+taken, wrapping from the last block to block 0. The walk is the order in which scrubs enter the
+write queue. Their reads are scheduled like any other read, so on the DFI scrub reads that are in
+the queues together can be reordered (for example the first block of the next bank read before the
+last blocks of the previous one), but every block is read exactly once per pass. CNT_SCRUB counts a
+scrub read when its column is issued, a fixed number of cycles before the RD is on the DFI, so a
+window that ends between the two sees the count one read ahead of the DFI. Turning the scrub off (SCRUB_INTERVAL written with
 0) withdraws a scrub that is due but not yet taken and restarts the count, and the walk resumes at
 that block when the scrub is turned on again.
 
