@@ -1388,8 +1388,9 @@ taken, wrapping from the last block to block 0. The walk is the order in which s
 write queue. Their reads are scheduled like any other read, so on the DFI scrub reads that are in
 the queues together can be reordered (for example the first block of the next bank read before the
 last blocks of the previous one), but every block is read exactly once per pass. CNT_SCRUB counts a
-scrub read when its column is issued, a fixed number of cycles before the RD is on the DFI, so a
-window that ends between the two sees the count one read ahead of the DFI. Turning the scrub off (SCRUB_INTERVAL written with
+scrub read when its column is issued, a fixed number of cycles before the RD is on the DFI, so the
+count over a window can differ from the scrub reads seen on the DFI in it by the reads in flight at
+its two ends. Turning the scrub off (SCRUB_INTERVAL written with
 0) withdraws a scrub that is due but not yet taken and restarts the count, and the walk resumes at
 that block when the scrub is turned on again.
 
