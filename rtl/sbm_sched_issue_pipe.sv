@@ -9,13 +9,11 @@ module sbm_sched_issue_pipe
     input  logic                                                rst_n,
     input  logic          [       T_W-1:0]                      wl,
     input  logic          [       T_W-1:0]                      rl,
-    /* verilator lint_off UNUSEDSIGNAL */  // pointers, ports
     input  col_issue_t    [ COL_SLOTS-1:0]                      sched_col_issue,
     input  row_t          [ COL_SLOTS-1:0]                      sched_col_row,
     input  row_cmd_t                                            sched_row_issue,
     input  q_issue_t      [ COL_SLOTS-1:0]                      rq_issue,
     input  q_issue_t      [ COL_SLOTS-1:0]                      wq_issue,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [ COL_SLOTS-1:0][     AXI_DATA_W-1:0] wq_wbuf_data,
     input  logic          [ COL_SLOTS-1:0][     AXI_DATA_W-1:0] rmw_wbuf_data,
     input  logic          [ COL_SLOTS-1:0][     AXI_STRB_W-1:0] rmw_wbuf_strb,

@@ -7,7 +7,6 @@ module sbm_scheduler
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // batching fields and the timing set only
     input  cfg_t                                                  cfg,
     input  q_view_t       [       DEPTH-1:0]                      rq_view,
     input  q_view_t       [       DEPTH-1:0]                      wq_view,
@@ -16,9 +15,10 @@ module sbm_scheduler
     input  wr_insert_t    [INSERT_LANES-1:0]                      wr_insert,
     input  wr_tag_t       [INSERT_LANES-1:0]                      rq_raw_wait,
     input  bank_ready_t   [   NUM_BANKS-1:0]                      timing_bank_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // the refresh controls are for the refresh manager
     input  pwr_pc_ctrl_t                                          pwr_pc_ctrl,
-    input  ref_req_t                                              refresh_req,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  ref_req_t                                              refresh_req,
     input  logic          [    QCOUNT_W-1:0]                      rq_count,
     input  logic          [    QCOUNT_W-1:0]                      wq_count,
     output wbuf_read_t    [   COL_SLOTS-1:0]                      sched_wbuf_read,
