@@ -225,9 +225,10 @@ its bank (``pipe_act_column_next_cycle``), a column with auto-precharge followed
 same bank (``pipe_ap_close_new_hit``), and a write that releases a read waiting on it
 (``pipe_raw_release``).
 
-Two covering tests still fail and are listed in the README (section Known issues):
-``perf_stream`` (R11, S1 and P5, target 1 is missed, now at 80.24%) and
+One covering test still fails and is listed in the README (section Known issues):
 ``pipe_act_column_next_cycle`` (the two-stage loop gives no column in the cycle after its ACT).
+``perf_stream`` (R11, S1 and P5) passes with the default map chosen after the streaming revision
+(89.78%).
 ``bypass_limit_1`` (P3) passes since the exact near-limit block of the streaming revision.
 ``batch_read_turn`` (C2) passes since the test counts only reads that the specification guarantees
 to be queued. The synthesis runs named for R9 and R10 show that the pick and the RAW lookup are no
@@ -295,8 +296,10 @@ a hold limit on pages kept open for them.
        the shorter read path moves beats into the queue, and the default map is to be checked
        again with the shorter path in.
      - ``perf_stream`` splits the reopening activates into those inside a pair (757) and those
-       across pairs (4,410), against 7,200 of 10,274 in all before the revision. The check of the
-       default map is not done yet.
+       across pairs (4,410), against 7,200 of 10,274 in all before the revision. With the map
+       checked again (specification, Choice of the default map) the default map keeps a port on
+       one page per pseudo-channel for eight bursts, and 1,557 of 3,890 activates reopen a row
+       (901 inside a pair, 657 across).
    * - R23
      - The direct command path had no column source: the plan's CAM entry held the column for
        writes only.
@@ -451,34 +454,6 @@ ones that need it fail and are listed as known issues, so only the model runs co
      - A completion takes no data-bus slot and needs no batch, so it goes in either direction.
      - ``ecc_scrub_ue_read_waits``, ``rmw_complete_dir`` (``make model``)
 
-Code review of SEC-DED
-----------------------
-
-A review of the SEC-DED tests against the specification found the data of an uncorrectable read
-beat defined twice.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 37 13 27 18
-
-   * - Id
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - K1
-     - The SEC-DED section gave a SLVERR beat the data as read, while the ordering section left it
-       unconstrained, and the tests accepted a word with a CE in a SLVERR beat both corrected and
-       as read. A decoder that passes the raw word of a CE next to a UE, or data from the wrong
-       write, would pass.
-     - Spec ambiguity, fault unnoticed
-     - One text in SEC-DED (Writes and reads): each word of a SLVERR beat carries what the decoder
-       gives it (a UE word as read, a CE word corrected, a clean word as read), and which write's
-       data the words hold follows the ordering rules as for any read. The reference model
-       expects exactly that.
-     - ``ecc_reporting`` and ``ecc_scrub_poisoned`` (a CE beside a UE in one beat),
-       ``ref_model_selftest``
-
 Review of the code
 ------------------
 
@@ -575,6 +550,40 @@ Findings against the code and its checks, after the reviews of the plan.
        it does not read. Each waiver left in rtl/lint_waivers.vlt was checked against a lint run
        without it, and each still waives a warning for the reason it gives.
      - ``make lint``
+   * - K4
+     - The SEC-DED section gave a SLVERR beat the data as read, while the ordering section left it
+       unconstrained, and the tests accepted a word with a CE in a SLVERR beat both corrected and
+       as read. A decoder that passes the raw word of a CE next to a UE, or data from the wrong
+       write, would pass.
+     - Spec ambiguity, fault unnoticed
+     - One text in SEC-DED (Writes and reads): each word of a SLVERR beat carries what the decoder
+       gives it (a UE word as read, a CE word corrected, a clean word as read), and which write's
+       data the words hold follows the ordering rules as for any read. The reference model
+       expects exactly that.
+     - ``ecc_reporting`` and ``ecc_scrub_poisoned`` (a CE beside a UE in one beat),
+       ``ref_model_selftest``
+   * - K5
+     - A stream read 512 bytes of one page per pseudo-channel, left for the other bank group of its
+       pair and came back 1 KB later, the whole window of a port, so 4,410 of 8,757 activates
+       reopened a row across pairs of bursts and 12% of the data phases idled on tCCD_L. The full
+       bank hash also moved streams that advance together into one bank group at row crossings.
+       Target 1 stood at 80.24%.
+     - Target missed
+     - The default map was checked against the measured figures, with the workloads unchanged
+       (specification, Choice of the default map). The column now takes a[5:1], the bank group
+       a[7:6] and the bank a[9:8], and only ba[1] is hashed at reset. The map in which
+       consecutive blocks alternate between two bank groups gave 67.71%, because each page then
+       gets two beats of a burst.
+     - ``perf_stream`` (89.78%, 1.796 columns per pseudo-channel and cycle), ``perf_locality``,
+       ``perf_random``, ``map_select_hash``, ``reg_reset``, ``reg_header``
+   * - K6
+     - The RMW read of a partial write forwards from an older full write whose data go to the DFI
+       in the cycle after the lookup. The source slot was pinned a cycle too late, so it could be
+       freed and taken by a new write while the forward still needed it.
+     - Data corruption (ECC on)
+     - The write queue raises the pin of a forwarding RMW read itself, one cycle after its lookup,
+       as for a host read.
+     - ``ecc_rmw_write_issue_same_cycle``, ``sbm_write_queue_chk.a_pin_held``
 
 Test plan
 ---------
