@@ -81,8 +81,7 @@ formal:
 # The baseline of a unit test runs on the unit build of the last make test, where that build is
 # current, instead of building the unchanged unit again.
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --parallel $(JOBS) --jobs 1 \
-	  --reuse $(BUILD)/cov
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --parallel $(JOBS) --jobs 1 --reuse $(BUILD)/cov
 
 # COVERAGE
 coverage:
