@@ -27,7 +27,7 @@ std::vector<std::array<int, 3>> host_pages(Draw& draw, int pc, size_t count) {
 class EccScrubTest : public EccTest {
  public:
   void on_dram_cmd(const DramCommand& command) override {
-    CheckedTest::on_dram_cmd(command);
+    EccTest::on_dram_cmd(command);
     if (command.op == DramOp::kPde) power_downs_++;
     if (command.op == DramOp::kSre) self_refreshes_++;
   }
@@ -55,8 +55,10 @@ class EccScrubTest : public EccTest {
 
 // SCRUB MONITOR SELF-TEST
 // DRAM reads and writes are fed straight into the scrub monitor, with no RTL involved: a walk in
-// order passes, and a skipped or repeated step, a stale or missing write-back and a write that no
-// scrub explains are each reported exactly once.
+// order passes, and so do reads reordered within the scrubs that can be queued at once. A skipped,
+// repeated or far-ahead step, a walk that does not start at block 0, a block left unread when the
+// walk stops, a stale or missing write-back and a write that no scrub explains are each reported
+// exactly once.
 class EccScrubWatchSelftest : public EccScrubTest {
  public:
   EccScrubWatchSelftest() { drain_at_end_ = false; }
@@ -79,9 +81,9 @@ class EccScrubWatchSelftest : public EccScrubTest {
     scrub_.mode = ScrubMode::kStrict;
     check(h, "walk in order on both pseudo-channels", 0, [&] {
       for (uint32_t step = 0; step < 600; step++) read(0, step);
-      for (uint32_t step = 30; step < 100; step++) read(1, step);
+      for (uint32_t step = 0; step < 100; step++) read(1, step);
     });
-    check(h, "a step skipped", 1, [&] { read(0, 601); });
+    check(h, "a step skipped", 1, [&] { read(0, 600 + kScrubQueued); });
     check(h, "a step read twice", 1, [&] {
       read(0, 600);
       read(0, 600);
@@ -122,6 +124,50 @@ class EccScrubWatchSelftest : public EccScrubTest {
       ref_.inject(scrub_location(0, 606), two, 0, h.cycle());
       read(0, 606);
       write(0, 606, two);
+    });
+
+    // Reordered reads on PC1
+    check(h, "reads reordered among the scrubs queued at once", 0, [&] {
+      read(1, 100 + kScrubQueued - 1);
+      for (uint32_t step = 100; step < 100 + kScrubQueued - 1; step++) read(1, step);
+      read(1, 100 + kScrubQueued + 1);
+      read(1, 100 + kScrubQueued);
+    });
+    uint32_t next = 100 + kScrubQueued + 2;
+    expect(h, scrub_.next_step[1] == next && scrub_.early[1].empty(), "the walk of PC1 is at step %u with %zu steps read ahead, "
+           "expected %u and none", scrub_.next_step[1], scrub_.early[1].size(), next);
+    check(h, "a read as far ahead as the queued scrubs allow no more", 1, [&] {
+      read(1, next + 1);
+      read(1, next + kScrubQueued);
+      read(1, next);
+    });
+    next += 2;
+    check(h, "a step ahead read twice", 1, [&] {
+      read(1, next + 2);
+      read(1, next + 2);
+      read(1, next);
+      read(1, next + 1);
+    });
+    next += 3;
+    check(h, "a step never read when the walk stops", 1, [&] {
+      read(1, next + 1);
+      read(1, next + 2);
+      check_scrub_gaps("self-test");
+    });
+    next += 3;
+    check(h, "the walk resumes after the gap", 0, [&] {
+      read(1, next);
+      check_scrub_gaps("self-test");
+    });
+    check(h, "a walk that starts past block 0 after reset", 1, [&] {
+      scrub_.started[1] = false;
+      scrub_.next_step[1] = 0;
+      read(1, kScrubQueued);
+    });
+    check(h, "a walk that starts at block 0 out of order", 0, [&] {
+      read(1, 1);
+      read(1, 0);
+      check_scrub_gaps("self-test");
     });
 
     scrub_.mode = ScrubMode::kLoose;
@@ -190,18 +236,25 @@ class EccScrubWalk : public EccScrubTest {
            location_col(scrub_location(0, scrub_.next_step[0])));
   }
 
-  // Each pseudo-channel must read between share x window / interval - 2 and window / interval + 2
-  // blocks in the window. The share below 1 leaves room for scrubs that refresh delays, which the
-  // interval does not make up.
+  // Each pseudo-channel must read at least share x window / interval - 2 blocks in the window. The
+  // share below 1 leaves room for scrubs that refresh delays, which the interval does not make up.
+  // Scrubs taken in the window are at most window / interval + 2, with one owed at its start, but
+  // scrubs taken before it can be read in it too. Those hold RMW buffer entries at its start, and
+  // they have fallen due since the scrub was turned on, which bounds the count twice.
   void check_rate(Harness& h, uint32_t interval, uint64_t window, double share, const char* what) {
     uint64_t before[kNumPc] = {scrub_.reads[0], scrub_.reads[1]};
+    uint64_t owed = most_due(h.cycle());
     cycles(h, window);
+    uint64_t due = most_due(h.cycle());
     for (int pc = 0; pc < kNumPc; pc++) {
       uint64_t count = scrub_.reads[pc] - before[pc];
       double expected = double(window) / double(interval);
-      expect(h, double(count) >= share * expected - 2 && double(count) <= expected + 2,
-             "%s: %llu scrub reads of PC%d in %llu cycles at SCRUB_INTERVAL %u, expected %.0f", what,
-             (unsigned long long)count, pc, (unsigned long long)window, interval, expected);
+      uint64_t most = due > before[pc] ? std::min(window / interval + 2 + kScrubQueued, due - before[pc]) : 0;
+      expect(h, double(count) >= share * expected - 2 && count <= most,
+             "%s: %llu scrub reads of PC%d in %llu cycles at SCRUB_INTERVAL %u, expected %.0f and at most %llu", what,
+             (unsigned long long)count, pc, (unsigned long long)window, interval, expected, (unsigned long long)most);
+      h.note("%s: PC%d read %llu blocks, at most %lld scrubs were due and unread at the start and %llu fell due in the window",
+             what, pc, (unsigned long long)count, (long long)(owed - before[pc]), (unsigned long long)(due - owed));
     }
   }
 };

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdarg>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <map>
 #include <set>
@@ -18,6 +19,12 @@ constexpr uint64_t kEccLatencyBound = 22400;
 
 // Rows that the scrub tests keep for the walk, below which host traffic stays out of their blocks
 constexpr int kScrubRows = 8;
+
+// Scrubs of one pseudo-channel that can be queued at once, one per RMW buffer entry
+constexpr uint32_t kScrubQueued = 8;
+
+// Longest command delay, from the choice of a column to its command on the DFI
+constexpr uint64_t kMaxCommandDelay = 4;
 
 // ECC TEST BASE
 // Runs from a reset with ecc_enable high. Blocks are written in full and the test waits until
@@ -42,15 +49,38 @@ class EccTest : public CheckedTest {
     latency_.set_bound(kEccLatencyBound + uint64_t(h.dram().read_delay() + 3) / 4);
   }
 
+  // Data of one pseudo-channel and direction come in the order of their columns on the DFI
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (command.pc < 0 || (command.op != DramOp::kRd && command.op != DramOp::kWr)) return;
+    columns_[command.pc][command.op == DramOp::kWr].push_back(command);
+    last_column_[command.pc] = command.cycle;
+    column_count_[command.pc]++;
+  }
+
   void on_dram_data(uint64_t cycle, int pc, int bank, int row, int col, bool write, const Block& data,
                     uint32_t) override {
     uint32_t where = uint32_t(pc) << 24 | uint32_t(bank) << 20 | uint32_t(row) << 5 | uint32_t(col);
     if (write) written_.insert(where);
-    if (scrub_.mode != ScrubMode::kOff) watch_scrub(cycle, where, write, data);
+    uint64_t issued = cycle;   // data fed in directly carry no column
+    std::deque<DramCommand>& columns = columns_[pc][write];
+    if (!columns.empty()) {
+      const DramCommand& column = columns.front();
+      if (column.bank != bank || column.col != col) {
+        harness().error("DRAM data of pc %d bank %d col %d follow the column of bank %d col %d", pc, bank, col, column.bank,
+                        column.col);
+      }
+      issued = column.cycle;
+      columns.pop_front();
+    }
+    if (scrub_.mode != ScrubMode::kOff) watch_scrub(cycle, issued, where, write, data);
   }
 
   void on_reset(uint64_t cycle) override {
     CheckedTest::on_reset(cycle);
+    for (auto& channel : columns_) {
+      for (auto& columns : channel) columns.clear();
+    }
     written_.clear();
     ScrubMode mode = scrub_.mode;
     scrub_ = ScrubWatch();
@@ -221,10 +251,13 @@ class EccTest : public CheckedTest {
   static constexpr uint64_t kReportDelay = 8;
 
   // PATROL SCRUB
-  // While watched, a DRAM read of the next block of a pseudo-channel's walk is taken as its scrub
-  // read, and the reference model predicts its errors and write-back. In strict mode every read or
-  // write of a block below row kScrubRows must be the scrub's, except blocks that the test lends
-  // to the host. Loose mode lets host accesses to any block pass and only follows the walk.
+  // While watched, a DRAM read of a block that a pseudo-channel's walk has still to read is taken
+  // as its scrub read, and the reference model predicts its errors and write-back. In strict mode
+  // every read or write of a block below row kScrubRows must be the scrub's, except blocks that the
+  // test lends to the host. Scrub reads queued together can reach the DFI out of walk order, but
+  // every block is read once, no block is read before its scrub can have fallen due, and no block
+  // is left behind when the walk stops.
+  // Loose mode lets host accesses to any block pass and only follows the walk.
   enum class ScrubMode { kOff, kStrict, kLoose };
 
   struct ScrubWatch {
@@ -236,15 +269,22 @@ class EccTest : public CheckedTest {
     uint64_t write_backs[kNumPc] = {};
     uint64_t first_cycle[kNumPc] = {};
     uint64_t last_cycle[kNumPc] = {};
+    std::set<uint32_t> early[kNumPc];   // steps read ahead of next_step in strict mode
+    uint32_t lead[kNumPc] = {};         // most steps a read came ahead of next_step
+    std::vector<std::pair<uint64_t, uint32_t>> intervals;   // SCRUB_INTERVAL writes since reset
     uint64_t events = 0;   // errors the scrub reads found
     std::map<uint32_t, RefModel::ScrubOutcome> pending;   // write-backs owed, by location
+    std::map<uint32_t, uint64_t> pending_read;            // DFI cycle of the read that owes each
+    std::vector<std::pair<uint64_t, bool>> read_log[kNumPc];         // DFI cycle, write-back owed
+    std::vector<std::pair<uint64_t, uint64_t>> write_back_log[kNumPc];   // DFI cycle, that of its read
     std::set<uint32_t> host;   // blocks the host may access, never taken as the walk's
     std::map<uint32_t, uint64_t> seen;   // cycle of each scrub read, by location
   };
 
   bool scrub_region(uint32_t where) const { return location_row(where) < kScrubRows; }
 
-  void watch_scrub(uint64_t cycle, uint32_t where, bool write, const Block& data) {
+  // The issue cycle is that of the column on the DFI
+  void watch_scrub(uint64_t cycle, uint64_t issued, uint32_t where, bool write, const Block& data) {
     int pc = location_pc(where);
     bool strict = scrub_.mode == ScrubMode::kStrict && scrub_region(where) && !scrub_.host.count(where);
     if (write) {
@@ -256,45 +296,105 @@ class EccTest : public CheckedTest {
                       location_row(where), location_col(where), block_text(data).c_str(),
                       block_text(owed->second.image).c_str());
         }
+        scrub_.write_back_log[pc].push_back({issued, scrub_.pending_read[where]});
         scrub_.pending.erase(owed);
+        scrub_.pending_read.erase(where);
       } else if (strict) {
         scrub_fault("write to pc %d bank %d row %d col %d, which no host write and no scrub write-back explains", pc,
                     location_bank(where), location_row(where), location_col(where));
       }
       return;
     }
+    if (scrub_.mode == ScrubMode::kStrict) {
+      if (scrub_region(where)) watch_walk_read(cycle, issued, where);
+      return;
+    }
+
     // Loose mode takes a read a little ahead of the walk as a scrub read too, because a scrub whose
     // old data was forwarded from a queued write reads nothing
     uint32_t ahead = (scrub_step(where) + kScrubSteps - scrub_.next_step[pc]) % kScrubSteps;
-    bool next = false;
-    if (!scrub_.started[pc]) {
-      next = scrub_region(where) && !scrub_.host.count(where);
-    } else if (scrub_.mode == ScrubMode::kStrict) {
-      next = ahead == 0;
-    } else {
-      next = ahead < 64 && !scrub_.host.count(where);
-    }
-    if (!next) {
-      if (strict) {
-        uint32_t expected = scrub_location(pc, scrub_.next_step[pc]);
-        scrub_fault("DRAM read of pc %d bank %d row %d col %d off the scrub walk, whose next block is bank %d row %d col %d",
-                    pc, location_bank(where), location_row(where), location_col(where), location_bank(expected),
-                    location_row(expected), location_col(expected));
-      }
-      return;
-    }
+    bool next = !scrub_.host.count(where) && (scrub_.started[pc] ? ahead < 64 : scrub_region(where));
+    if (!next) return;
     if (!scrub_.started[pc]) {
       scrub_.started[pc] = true;
       scrub_.first_step[pc] = scrub_step(where);
       scrub_.first_cycle[pc] = cycle;
     }
     scrub_.next_step[pc] = (scrub_step(where) + 1) % kScrubSteps;
+    take_scrub_read(cycle, issued, where);
+  }
+
+  // The walk starts at next_step, which is block 0 after reset and where the walk stopped after a
+  // pause
+  void watch_walk_read(uint64_t cycle, uint64_t issued, uint32_t where) {
+    int pc = location_pc(where);
+    uint32_t step = scrub_step(where);
+    uint32_t next = scrub_.next_step[pc];
+    uint32_t ahead = (step + kScrubSteps - next) % kScrubSteps;
+    std::set<uint32_t>& early = scrub_.early[pc];
+    if (!walk_reachable(step, ahead, issued) || early.count(step)) {
+      if (scrub_.host.count(where)) return;
+      uint32_t behind = kScrubSteps - ahead;
+      uint32_t walked = (next + kScrubSteps - scrub_.first_step[pc]) % kScrubSteps;
+      bool again = early.count(step) || (scrub_.started[pc] && behind <= walked);
+      uint32_t expected = scrub_location(pc, next);
+      scrub_fault("DRAM read of pc %d bank %d row %d col %d %s, whose first block not yet read is bank %d row %d col %d",
+                  pc, location_bank(where), location_row(where), location_col(where),
+                  again ? "reads a block of the scrub walk twice in one pass" : "is off the scrub walk",
+                  location_bank(expected), location_row(expected), location_col(expected));
+      return;
+    }
+    if (!scrub_.started[pc]) {
+      scrub_.started[pc] = true;
+      scrub_.first_step[pc] = next;
+      scrub_.first_cycle[pc] = cycle;
+    }
+    if (ahead == 0) {
+      next = (next + 1) % kScrubSteps;
+      while (early.erase(next)) next = (next + 1) % kScrubSteps;
+      scrub_.next_step[pc] = next;
+    } else {
+      early.insert(step);
+      scrub_.lead[pc] = std::max(scrub_.lead[pc], ahead);
+    }
+    take_scrub_read(cycle, issued, where);
+  }
+
+  // A read fewer than kScrubQueued steps ahead of the first block not yet read is always allowed.
+  // Further ahead, the walk must have taken every step up to it since reset, where it starts at
+  // block 0, so those scrubs must have fallen due by the read.
+  bool walk_reachable(uint32_t step, uint32_t ahead, uint64_t issued) const {
+    return ahead < kScrubQueued || uint64_t(step) < most_due(issued);
+  }
+
+  void take_scrub_read(uint64_t cycle, uint64_t issued, uint32_t where) {
+    int pc = location_pc(where);
     scrub_.reads[pc]++;
     scrub_.last_cycle[pc] = cycle;
     scrub_.seen[where] = cycle;
     RefModel::ScrubOutcome outcome = ref_.scrub(where, cycle);
     scrub_.events += outcome.events.size();
-    if (outcome.write_back) scrub_.pending[where] = outcome;
+    scrub_.read_log[pc].push_back({issued, outcome.write_back});
+    if (!outcome.write_back) return;
+    scrub_.pending[where] = outcome;
+    scrub_.pending_read[where] = issued;
+  }
+
+  // A block that later scrub reads passed must have been read by the time the walk has stopped.
+  // The walk then goes on past the gap, so a missing block is reported once.
+  void check_scrub_gaps(const char* what) {
+    for (int pc = 0; pc < kNumPc; pc++) {
+      std::set<uint32_t>& early = scrub_.early[pc];
+      if (early.empty()) continue;
+      uint32_t next = scrub_.next_step[pc];
+      uint32_t last = 0;
+      for (uint32_t step : early) last = std::max(last, (step + kScrubSteps - next) % kScrubSteps);
+      uint32_t missing = scrub_location(pc, next);
+      scrub_fault("%s: block bank %d row %d col %d of the scrub walk of PC%d was never read, while %zu later blocks were", what,
+                  location_bank(missing), location_row(missing), location_col(missing), pc, early.size());
+      scrub_.next_step[pc] = (next + last + 1) % kScrubSteps;
+      early.clear();
+    }
   }
 
   void scrub_fault(const char* format_string, ...) __attribute__((format(printf, 2, 3))) {
@@ -310,6 +410,7 @@ class EccTest : public CheckedTest {
 
   // A scrub register that answers PSLVERR ends the test, because nothing after it could be judged
   void set_scrub_interval(Harness& h, uint32_t interval) {
+    scrub_.intervals.push_back({h.cycle(), interval});
     if (!h.apb_write(reg::kScrubInterval, interval)) return;
     h.error("APB write of 0x%08x to SCRUB_INTERVAL gave PSLVERR", interval);
     throw TestAbort{"scrub registers"};
@@ -320,6 +421,28 @@ class EccTest : public CheckedTest {
     if (!h.apb_read(addr, data)) return data;
     h.error("APB read of scrub counter 0x%03x gave PSLVERR", addr);
     throw TestAbort{"scrub registers"};
+  }
+
+  // Most scrubs of one pseudo-channel that can have fallen due by the given cycle, each one interval
+  // after the one before, or after the scrub was turned on. A write of SCRUB_INTERVAL is taken from
+  // the cycle its transfer began, which can only raise the figure.
+  uint64_t most_due(uint64_t until) const {
+    uint64_t count = 0;
+    uint64_t last = 0;
+    uint32_t interval = 0;
+    const auto& writes = scrub_.intervals;
+    for (size_t k = 0; k < writes.size() && writes[k].first <= until; k++) {
+      uint64_t from = writes[k].first;
+      uint64_t end = k + 1 < writes.size() ? std::min(writes[k + 1].first, until + 1) : until + 1;
+      if (interval == 0) last = from;
+      interval = writes[k].second;
+      if (interval == 0) continue;
+      for (uint64_t due = std::max(last + interval, from); due < end; due += interval) {
+        count++;
+        last = due;
+      }
+    }
+    return count;
   }
 
   // Waits for the first scrub read of both pseudo-channels
@@ -342,23 +465,37 @@ class EccTest : public CheckedTest {
   }
 
   // Stops the scrub, lets every owed write-back land and compares the scrub counters with the
-  // reads and write-backs seen at the DFI since `from`
+  // reads and write-backs seen at the DFI since `from`. A mark holds the counters and, for each
+  // pseudo-channel, the cycle from which columns on the DFI were not yet counted.
   struct ScrubMark {
     uint32_t scrubs[kNumPc];
     uint32_t write_backs[kNumPc];
-    uint64_t reads[kNumPc];
-    uint64_t seen_write_backs[kNumPc];
-    uint64_t ref_write_backs[kNumPc];
+    uint64_t cut[kNumPc];
   };
 
+  // The counters count a column when it is issued, at most the command delay before it is on the
+  // DFI. They are read again when a column of the pseudo-channel is on the DFI within a few cycles of
+  // the reads, where either outcome would be allowed.
   ScrubMark scrub_mark(Harness& h) {
     ScrubMark m;
     for (int pc = 0; pc < kNumPc; pc++) {
-      m.scrubs[pc] = scrub_counter(h, reg::kCntScrub + 16 * uint32_t(pc));
-      m.write_backs[pc] = scrub_counter(h, reg::kCntScrubWb + 16 * uint32_t(pc));
-      m.reads[pc] = scrub_.reads[pc];
-      m.seen_write_backs[pc] = scrub_.write_backs[pc];
-      m.ref_write_backs[pc] = ref_.scrub_write_backs(pc);
+      uint64_t end = h.cycle() + 20000;
+      for (;;) {
+        while (h.cycle() < last_column_[pc] + 4 && h.cycle() < end) cycles(h, 1);
+        uint64_t cut = h.cycle();
+        uint64_t columns = column_count_[pc];
+        m.scrubs[pc] = scrub_counter(h, reg::kCntScrub + 16 * uint32_t(pc));
+        m.write_backs[pc] = scrub_counter(h, reg::kCntScrubWb + 16 * uint32_t(pc));
+        cycles(h, kMaxCommandDelay + 2);
+        if (column_count_[pc] == columns) {
+          m.cut[pc] = cut;
+          break;
+        }
+        if (h.cycle() >= end) {
+          h.error("no quiet cycles on PC%d to read the scrub counters in 20,000 cycles", pc);
+          throw TestAbort{"scrub counters"};
+        }
+      }
     }
     return m;
   }
@@ -369,17 +506,27 @@ class EccTest : public CheckedTest {
     while ((!scrub_.pending.empty() || h.dram().data_in_flight()) && h.cycle() < end) cycles(h, 1);
     cycles(h, 200);
     expect(h, scrub_.pending.empty(), "%s: %zu scrub write-backs predicted and not seen", what, scrub_.pending.size());
+    check_scrub_gaps(what);
+    ScrubMark to = scrub_mark(h);
     for (int pc = 0; pc < kNumPc; pc++) {
-      uint32_t scrubs = scrub_counter(h, reg::kCntScrub + 16 * uint32_t(pc)) - from.scrubs[pc];
-      uint32_t write_backs = scrub_counter(h, reg::kCntScrubWb + 16 * uint32_t(pc)) - from.write_backs[pc];
-      uint64_t reads = scrub_.reads[pc] - from.reads[pc];
-      uint64_t seen = scrub_.write_backs[pc] - from.seen_write_backs[pc];
-      uint64_t predicted = ref_.scrub_write_backs(pc) - from.ref_write_backs[pc];
+      auto inside = [&](uint64_t cycle) { return cycle >= from.cut[pc] && cycle < to.cut[pc]; };
+      uint64_t reads = 0, predicted = 0, issued = 0, seen = 0;
+      for (const auto& read : scrub_.read_log[pc]) {
+        reads += inside(read.first);
+        predicted += inside(read.first) && read.second;
+      }
+      for (const auto& write_back : scrub_.write_back_log[pc]) {
+        issued += inside(write_back.first);
+        seen += inside(write_back.second);
+      }
+      uint32_t scrubs = to.scrubs[pc] - from.scrubs[pc];
+      uint32_t write_backs = to.write_backs[pc] - from.write_backs[pc];
       expect(h, scrubs == reads, "%s: CNT_SCRUB[%d] rose by %u, %llu scrub reads seen on the DFI", what, pc, scrubs,
              (unsigned long long)reads);
-      expect(h, write_backs == predicted && seen == predicted,
-             "%s: CNT_SCRUB_WB[%d] rose by %u and %llu write-backs were seen, %llu predicted", what, pc, write_backs,
-             (unsigned long long)seen, (unsigned long long)predicted);
+      expect(h, write_backs == issued, "%s: CNT_SCRUB_WB[%d] rose by %u, %llu scrub write-backs seen on the DFI", what, pc,
+             write_backs, (unsigned long long)issued);
+      expect(h, seen == predicted, "%s: %llu write-backs seen of the scrub reads of PC%d, %llu predicted", what,
+             (unsigned long long)seen, pc, (unsigned long long)predicted);
     }
   }
 
@@ -387,6 +534,9 @@ class EccTest : public CheckedTest {
   std::set<uint32_t> written_;   // locations written in the DRAM since the last reset
   ScrubWatch scrub_;
   uint64_t scrub_faults_ = 0;
+  std::deque<DramCommand> columns_[kNumPc][2];   // columns whose data have not passed, reads then writes
+  uint64_t last_column_[kNumPc] = {};
+  uint64_t column_count_[kNumPc] = {};
   std::set<uint64_t> responded_;   // write bursts with their B
   std::set<uint64_t> returned_;    // read bursts with their last R
 };

@@ -772,6 +772,9 @@ class EccPartialOverErrors : public EccTest {
       h.dram().expect_poison(location_pc(where), location_bank(where), location_row(where), location_col(where),
                              ref_.poison_words(where, strobe));
     }
+
+    // A write can reach the DRAM before the ports drain, so the record is cleared before they are sent
+    for (uint32_t addr : blocks) written_.erase(location(addr));
     for (size_t index = 0; index < blocks.size(); index++) {
       h.axi(int(index % kNumPorts)).write_block(uint8_t(draw.below(kIdCount)), blocks[index], draw.block(), strobes[index]);
     }
@@ -794,7 +797,6 @@ class EccPartialOverErrors : public EccTest {
     auto all_in = [&] {
       return std::all_of(blocks.begin(), blocks.end(), [&](uint32_t addr) { return written_.count(location(addr)) > 0; });
     };
-    for (uint32_t addr : blocks) written_.erase(location(addr));
     while (!all_in() && h.cycle() < end) cycles(h, 1);
     expect(h, all_in(), "partial writes did not reach the DRAM within 20,000 cycles");
   }
