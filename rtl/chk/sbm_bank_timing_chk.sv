@@ -135,10 +135,12 @@ module sbm_bank_timing_chk
     column_after_bank_command :
     assert property (@(posedge clk) disable iff (!rst_n)
         col_dram[s] |-> !act_prev[col_bank] && !closing_prev[col_bank]);
-    // A forwarded read, or a write that leaves without a command, closes no page.
-    forward_no_precharge :
+    // A write that leaves without a command closes no page. A forwarded read sends no command,
+    // so its other bits are ignored.
+    completion_no_precharge :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_col_issue[s].valid && sched_col_issue[s].fwd |-> !sched_col_issue[s].ap);
+        sched_col_issue[s].valid && sched_col_issue[s].fwd && sched_col_issue[s].write |->
+        !sched_col_issue[s].ap);
 
     // The row command removes its bank from the columns of the cycle.
     col_not_row_bank :
