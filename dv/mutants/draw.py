@@ -49,6 +49,8 @@ FILE_TESTS = {
     "rtl/sbm_ecc_encode.sv": "unit/ecc",
     "rtl/sbm_ecc_decode.sv": "unit/ecc",
     "rtl/sbm_ecc_wrdata.sv": "unit/ecc_wrdata",
+    "rtl/sbm_rmw_buffer.sv": "unit/rmw_buffer",
+    "rtl/sbm_scrub.sv": "unit/scrub",
     "rtl/sbm_counters.sv": "unit/regs",
     "rtl/sbm_top.sv": "random_mix",
     "rtl/sbm_rst_sync.sv": "reset_first_access",
