@@ -111,18 +111,46 @@ module sbm_write_queue
   // lookup needs no priority search.
   logic [       DEPTH-1:0] stale_set;
   logic [INSERT_LANES-1:0] lane_stale;
+  logic [INSERT_LANES-1:0][DEPTH-1:0] lane_block_match;  // queued entries of the lane's block
 
   always_comb begin
+    for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        lane_block_match[l][i] = cam_view[i].valid && cam_view[i].bank == wr_insert[l].bank
+            && cam_view[i].row == wr_insert[l].row && cam_view[i].col == wr_insert[l].col;
+      end
+    end
     for (int unsigned i = 0; i < DEPTH; i++) begin
       stale_set[i] = 1'b0;
       for (int unsigned l = 0; l < INSERT_LANES; l++) begin
-        if (wr_insert[l].valid && cam_view[i].valid && cam_view[i].bank == wr_insert[l].bank
-            && cam_view[i].row == wr_insert[l].row && cam_view[i].col == wr_insert[l].col) begin
-          stale_set[i] = 1'b1;
-        end
+        if (wr_insert[l].valid && lane_block_match[l][i]) stale_set[i] = 1'b1;
       end
     end
   end
+
+  // YOUNGEST WRITE OF A BLOCK
+  // The stale marks leave at most one unissued, non-stale entry per block, so the pointer and the
+  // full-mask bit of the match are an OR over the candidates.
+  typedef struct packed {
+    logic             match;
+    logic             full;
+    logic [IDX_W-1:0] ptr;
+  } block_find_t;
+
+  function automatic block_find_t find_block(
+      input logic [DEPTH-1:0] candidate, input logic [DEPTH-1:0][AUX_W-1:0] aux,
+      input logic [DEPTH-1:0][IDX_W-1:0] ptr);
+    block_find_t found;
+    found = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (candidate[i]) begin
+        found.match = 1'b1;
+        found.full  = found.full | aux[i][0];
+        found.ptr   = found.ptr | ptr[i];
+      end
+    end
+    return found;
+  endfunction
 
   assign lane_stale[0] = wr_insert[1].valid && wr_insert[0].bank == wr_insert[1].bank
       && wr_insert[0].row == wr_insert[1].row && wr_insert[0].col == wr_insert[1].col;
@@ -217,17 +245,12 @@ module sbm_write_queue
 
   always_comb begin
     for (int unsigned l = 0; l < INSERT_LANES; l++) begin
+      block_find_t found;
+      found = find_block(lane_block_match[l] & ~cam_issued & ~cam_stale, cam_aux, cam_ptr);
       older_resp[l] = '0;
-      older_ptr[l]  = '0;
-      for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (cam_view[i].valid && !cam_issued[i] && !cam_stale[i]
-            && cam_view[i].bank == wr_insert[l].bank && cam_view[i].row == wr_insert[l].row
-            && cam_view[i].col == wr_insert[l].col) begin
-          older_resp[l].match = 1'b1;
-          older_resp[l].full  = older_resp[l].full | cam_aux[i][0];
-          older_ptr[l]        = older_ptr[l] | cam_ptr[i];
-        end
-      end
+      older_resp[l].match = found.match;
+      older_resp[l].full = found.full;
+      older_ptr[l] = found.ptr;
       older_from_lane0[l] = 1'b0;
     end
     if (wr_insert[0].valid && lane_stale[0]) begin
@@ -328,17 +351,18 @@ module sbm_write_queue
 
   always_comb begin
     for (int unsigned l = 0; l < INSERT_LANES; l++) begin
-      wq_raw_resp[l] = '0;
-      raw_ptr[l]     = '0;
+      logic [DEPTH-1:0] candidate;
+      block_find_t found;
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (cam_view[i].valid && !cam_issued[i] && !cam_stale[i]
+        candidate[i] = cam_view[i].valid && !cam_issued[i] && !cam_stale[i]
             && cam_view[i].bank == rd_insert[l].bank && cam_view[i].row == rd_insert[l].row
-            && cam_view[i].col == rd_insert[l].col) begin
-          wq_raw_resp[l].match = 1'b1;
-          wq_raw_resp[l].full  = wq_raw_resp[l].full | cam_aux[i][0];
-          raw_ptr[l]           = raw_ptr[l] | cam_ptr[i];
-        end
+            && cam_view[i].col == rd_insert[l].col;
       end
+      found = find_block(candidate, cam_aux, cam_ptr);
+      wq_raw_resp[l] = '0;
+      wq_raw_resp[l].match = found.match;
+      wq_raw_resp[l].full = found.full;
+      raw_ptr[l] = found.ptr;
       wq_raw_resp[l].tag = QIDX_W'(raw_ptr[l]);
       raw_read[l] = rd_insert[l].valid && wq_raw_resp[l].match && wq_raw_resp[l].full;
       wq_raw_resp[l].wbuf_slot = WBUF_SLOT_W'(read_slot[RAW_PORT+l]);
