@@ -2,9 +2,9 @@
 # Every unit whole, except that the return buffer is laid out as one of its two identical
 # pseudo-channel halves, and the write queue and the scheduler at half their depths. The
 # engine and top level are the sum of these units, so they are timed only by the top-level synthesis.
-PNR_UNITS ?= sbm_addr_map sbm_refresh sbm_init_power sbm_ecc_wrdata sbm_dfi_mux sbm_bank_timing \
-             sbm_regs port_arb_read port_arb_write sbm_axi_port write_queue sbm_scheduler \
-             sbm_read_queue sbm_page_policy sbm_read_return_pc
+PNR_UNITS ?= sbm_addr_map sbm_refresh sbm_init_power sbm_ecc_wrdata sbm_rmw_buffer sbm_scrub \
+             sbm_dfi_mux sbm_bank_timing sbm_regs port_arb_read port_arb_write sbm_axi_port \
+             write_queue sbm_scheduler sbm_read_queue sbm_page_policy sbm_read_return_pc
 
 # The port arbiters take the payload widths of the top level, which are $bits(rd_access_t) and
 # $bits(wr_access_t) of the package.
@@ -37,4 +37,4 @@ PNR_PAYLOAD_sbm_dfi_mux := dfi_wrdata dfi_wrdata_mask mux_rddata
 PNR_PAYLOAD_sbm_regs := apb_prdata
 PNR_PAYLOAD_write_queue := wq_view wq_issue wq_raw_resp wq_wbuf_data wq_wbuf_strb
 PNR_PAYLOAD_sbm_read_queue := rq_view rq_issue
-PNR_PAYLOAD_sbm_read_return_pc := ram_wr_slot ram_wr_data rr_fill_data rr_fill_err
+PNR_PAYLOAD_sbm_read_return_pc := ram_wr_slot ram_wr_data rr_fill_data rr_fill_err rr_rmw_fill
