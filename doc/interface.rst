@@ -726,9 +726,13 @@ pseudo-channel.
 - The read queue holds at most 64 - 8 = 56 host reads, so an RMW read always finds a free entry and
   never stalls.
 - A due scrub enters through the write arbiter of its pseudo-channel, in a cycle in which fewer than
-  two port writes are granted and a write-queue entry and an RMW buffer entry are free. A scrub that
-  has waited through 8 cycles with port grants takes the place of one port grant, so writes on
-  every port cannot hold it off.
+  two port writes are granted and a write-queue entry and an RMW buffer entry are free. Port
+  writes come first, so a partial port write waiting for an RMW buffer entry takes a freed one
+  ahead of the scrub. A scrub that has waited through 8 cycles with port grants takes the place of
+  one port grant and the first free RMW buffer entry, and a partial port write is granted beside it
+  only when a second entry is free. Writes on every port, partial or full, therefore cannot hold a
+  due scrub off once it has waited through those 8 cycles and a write-queue entry and an RMW buffer
+  entry are free.
 - The RMW read of write W sees exactly the writes to the block that are older than W. Its RAW
   lookup takes the youngest unissued write to the block that is older than W, including the write on
   insert lane 0 of W's own cycle when W is on lane 1. It never matches W or a younger write. In the
@@ -1377,11 +1381,22 @@ Scrub writes are read-modify-writes, which exist only with ECC on, so with EN cl
 whatever SCRUB_INTERVAL holds. The register can still be written and read.
 
 The pace is set per pseudo-channel. A scrub falls due SCRUB_INTERVAL cycles after the previous one
-fell due, or after the scrub was turned on. A due scrub waits, below the ports, until its write
-arbiter takes it, which needs a free RMW buffer entry. If it is still waiting when the next one
-falls due, the next falls due in the cycle after it is taken, so at most one scrub is owed at a
-time and the long-run rate is never above one per SCRUB_INTERVAL cycles. A change of
-SCRUB_INTERVAL applies to the scrub that is being counted.
+fell due, or after the scrub was turned on, whether or not the earlier ones have been taken. A due
+scrub is owed, below the ports, until its write arbiter takes it (see Ordering with ECC on), and
+owed scrubs are taken one at a time, back to back while entries are free. At most 16 scrubs are
+owed. While 16 are owed the count goes on, and the next scrub falls due in the cycle one of them is
+taken, or at the end of its interval if that comes later. A change of SCRUB_INTERVAL to another
+nonzero value keeps the owed scrubs and applies to the scrub that is being counted.
+
+Scrubs are never taken faster than they fall due, so after t cycles of running since the scrub was
+turned on at most floor(t / SCRUB_INTERVAL) have been taken. A scrub that waits for entries delays
+the later ones only once 16 are owed. If no scrub waits 16 x SCRUB_INTERVAL cycles or more after it
+falls due, none is delayed, and in any window of W cycles in which the scrub runs at one interval
+the number of scrubs taken is at least floor(W / SCRUB_INTERVAL) - 16 and at most
+ceil(W / SCRUB_INTERVAL) + 16. A taken scrub holds an RMW buffer entry at least until its read has
+issued, unless its old data are forwarded from a queued full write, so CNT_SCRUB rises by at least
+floor(W / SCRUB_INTERVAL) - 24 over such a window when no scrub is forwarded. Waits longer than
+that make the walk fall behind the pace and are not made up.
 
 The walk starts at block 0 (row 0, bank 0, column 0) after reset and moves on only when a scrub is
 taken, wrapping from the last block to block 0. The walk is the order in which scrubs enter the
@@ -1390,14 +1405,14 @@ the queues together can be reordered (for example the first block of the next ba
 last blocks of the previous one), but every block is read exactly once per pass. CNT_SCRUB counts a
 scrub read when its column is issued, a fixed number of cycles before the RD is on the DFI, so the
 count over a window can differ from the scrub reads seen on the DFI in it by the reads in flight at
-its two ends. Turning the scrub off (SCRUB_INTERVAL written with
-0) withdraws a scrub that is due but not yet taken and restarts the count, and the walk resumes at
-that block when the scrub is turned on again.
+its two ends. Turning the scrub off (SCRUB_INTERVAL written with 0, or ECC_CTRL.EN cleared)
+withdraws every owed scrub and restarts the count, and the walk resumes at the first block not
+taken when the scrub is turned on again.
 
 Scrub does not run before INIT_DONE, and it pauses once SR_REQ is set until the channel is
-released after self-refresh exit. A pause withdraws a due scrub and holds the count. A
-scrub that falls due in power-down wakes the channel, and power-down is not entered while one
-waits.
+released after self-refresh exit. A pause withdraws every owed scrub and holds the count, and the
+withdrawn scrubs are not made up. A scrub that falls due in power-down wakes the channel, and
+power-down is not entered while one is owed.
 
 Registers
 ---------
