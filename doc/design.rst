@@ -488,20 +488,29 @@ Patrol scrub
 ~~~~~~~~~~~~
 
 ``sbm_scrub`` runs per pseudo-channel at the top level. A 24-bit count of running cycles (ECC on,
-SCRUB_INTERVAL nonzero, no pause) is compared with SCRUB_INTERVAL - 1. When it is reached and no
-request waits, or the waiting one is granted in this cycle, a request is raised and the count
-restarts. The count otherwise goes on, saturating, so a change of SCRUB_INTERVAL applies at once
-to the scrub being counted. The request is a register. It holds its block until the write
-arbiter grants it, and only a pause or turning the scrub off withdraws it, at the next edge. The
-block address is a single 24-bit counter laid out as {row, bank, column}, so one increment at each
-grant walks column first, then bank, then row, and wraps.
+SCRUB_INTERVAL nonzero, no pause) is compared with SCRUB_INTERVAL - 1. When it is reached, a scrub
+falls due and the count restarts, unless 16 scrubs (``SCRUB_OWED_MAX``) are owed and none is
+granted in this cycle. The count otherwise goes on, saturating, so a change of SCRUB_INTERVAL
+applies at once to the scrub being counted. A 5-bit register counts the owed scrubs, rising when
+one falls due and falling at each grant, and the request is valid while it is nonzero. The request
+holds its block until the write arbiter grants it, and a pause or turning the scrub off clears the
+owed count at the next edge. The block address is a single 24-bit counter laid out as {row, bank,
+column}, so one increment at each grant walks column first, then bank, then row, and wraps. The
+next owed scrub is requested in the cycle after a grant with the next block.
+
+We let the count run on while scrubs are owed because a count held during each wait for an RMW
+buffer entry delays every later scrub. With the count held, a pseudo-channel read 114 to 123
+blocks in 8,000 cycles instead of 160 beside host traffic with 40% partial writes at
+SCRUB_INTERVAL 50 (``ecc_scrub_walk``, seeds 1 to 3).
 
 ``sbm_init_power`` drives ``pwr_scrub_pause`` while initialization is not done, while SR_REQ is
 set and from self-refresh entry to the release after SRX, so the self-refresh drain can end. A
 waiting request (``scrub_due``) counts as activity: it keeps the idle count from reaching
 power-down entry and wakes the channel from power-down, where the arbiters are not held and the
 grant then puts the scrub into its queue. The checker asserts the hold until grant, that no
-request is raised while off or paused, and that ``scrub_due`` is the waiting request.
+request is raised while off or paused, that ``scrub_due`` is the waiting request, that the count
+runs on whatever is owed, that a scrub falls due at the end of each interval below the owed limit
+and only a grant makes room at the limit, and that each grant moves the walk by one block.
 
 Registers
 ~~~~~~~~~
@@ -548,8 +557,11 @@ Tests
   flags, scrub write-backs and a reset in mid-run, and checks data, strobes and poison against its
   own byte merge.
 - ``dv/unit/scrub`` checks every cycle of the request, its block and ``scrub_due`` against a model
-  of the pace and the walk (column, bank and row from the grant count), under random intervals,
-  grant delays, pauses, ECC off, interval 0 and a reset.
+  of the pace, the owed scrubs and the walk (column, bank and row from the grant count), under
+  random intervals, grant delays long enough to reach the owed limit, pauses, ECC off, interval 0
+  and a reset. Rounds at intervals of 3, 10, 37 and 50 then withhold grants in runs that keep every
+  wait below 16 intervals, and check the grants of each round against the bounds of the
+  specification.
 - ``dv/unit/init_power`` wakes power-down with a waiting scrub, checks that a waiting scrub keeps
   power-down from being entered, and checks the pause in every cycle.
 

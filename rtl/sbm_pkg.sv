@@ -66,6 +66,8 @@ package sbm_pkg;
   localparam int unsigned SCRUB_INTERVAL_W = 24;
   localparam int unsigned RMW_ENTRIES = 8;  // RMW data buffer entries per pseudo-channel
   localparam int unsigned RMW_IDX_W = $clog2(RMW_ENTRIES);
+  localparam int unsigned SCRUB_OWED_MAX = 16;  // due scrubs a pseudo-channel can owe
+  localparam int unsigned SCRUB_OWED_W = $clog2(SCRUB_OWED_MAX + 1);
 
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;

@@ -6,14 +6,15 @@ module sbm_scrub
     input  logic       rst_n,
     input  cfg_t       cfg,              // scrub_interval, ecc_enable
     input  logic       pwr_scrub_pause,  // self-refresh requested or active
-    output scrub_req_t scrub_req,        // held until granted
+    output scrub_req_t scrub_req,        // block held until granted
     input  logic       arb_scrub_grant,
-    output logic       scrub_due         // a scrub is waiting: a request to leave power-down
+    output logic       scrub_due         // a scrub is owed: a request to leave power-down
 );
 
   localparam int unsigned WALK_W = ROW_W + BANK_W + COL_W;
 
   typedef logic [SCRUB_INTERVAL_W-1:0] interval_t;
+  typedef logic [SCRUB_OWED_W-1:0] owed_t;
 
   // Block address in walk order, column fastest
   typedef struct packed {
@@ -25,41 +26,45 @@ module sbm_scrub
   // PACING
   // Scrub writes are RMW writes, which exist only with ECC on, so EN clear turns the walk off
   // like an interval of zero.
+  localparam owed_t OWED_FULL = SCRUB_OWED_W'(SCRUB_OWED_MAX);
+
   logic      enabled;
   logic      running;
   logic      expired;
-  logic      raise;
+  logic      fall_due;
+  logic      granted;
   interval_t count_q;
   interval_t interval_last;
-  logic      req_valid_q;
-  logic      granted;
+  owed_t     owed_q;
 
   assign enabled       = cfg.ecc_enable && (cfg.scrub_interval != '0);
   assign running       = enabled && !pwr_scrub_pause;
   assign interval_last = cfg.scrub_interval - interval_t'(1);
   assign expired       = count_q >= interval_last;
-  assign granted       = req_valid_q && arb_scrub_grant;
+  assign granted       = (owed_q != '0) && arb_scrub_grant;
 
-  // A request falls due an interval of running cycles after the last one was raised. One that is
-  // still waiting then is followed at once by the next after its grant, so no more than one is
-  // ever owed. The count saturates, which no interval reaches.
-  assign raise         = running && expired && (!req_valid_q || granted);
+  // The count goes on while scrubs wait, so a wait costs no pace until SCRUB_OWED_MAX are owed.
+  // With that many owed it runs past expiry, and the next scrub falls due in the cycle one is
+  // taken. The count saturates, which no interval reaches.
+  assign fall_due      = running && expired && ((owed_q != OWED_FULL) || granted);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (!enabled || raise || (running && (count_q != '1))) begin
-      count_q <= (!enabled || raise) ? '0 : count_q + interval_t'(1);
+    end else if (!enabled || fall_due || (running && (count_q != '1))) begin
+      count_q <= (!enabled || fall_due) ? '0 : count_q + interval_t'(1);
     end
   end
 
-  // A pause or a disable withdraws a waiting request. The block is not skipped, because the walk
-  // moves on only at a grant.
+  // A pause or a disable withdraws every owed scrub. No block is skipped, because the walk moves
+  // on only at a grant.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (raise || granted || !running) begin
-      req_valid_q <= raise;
+      owed_q <= '0;
+    end else if (!running || (fall_due != granted)) begin
+      if (!running) owed_q <= '0;
+      else if (fall_due) owed_q <= owed_q + owed_t'(1);
+      else owed_q <= owed_q - owed_t'(1);
     end
   end
 
@@ -75,7 +80,7 @@ module sbm_scrub
   end
 
   // OUTPUTS
-  assign scrub_req = '{valid: req_valid_q, bank: walk_q.bank, row: walk_q.row, col: walk_q.col};
-  assign scrub_due = req_valid_q;
+  assign scrub_req = '{valid: owed_q != '0, bank: walk_q.bank, row: walk_q.row, col: walk_q.col};
+  assign scrub_due = owed_q != '0;
 
 endmodule
