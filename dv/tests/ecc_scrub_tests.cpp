@@ -212,7 +212,7 @@ class EccScrubWalk : public EccScrubTest {
     h.note("walk starts at step %u on PC0 and %u on PC1", scrub_.first_step[0], scrub_.first_step[1]);
 
     // Quiet
-    check_rate(h, 8, 4000, 0.95, "quiet");
+    check_rate(h, 8, 4000, "quiet");
 
     // Beside traffic outside the walk rows, at a longer interval
     set_scrub_interval(h, 50);
@@ -222,7 +222,7 @@ class EccScrubWalk : public EccScrubTest {
     shape.partial = 0.4;
     for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, mix(h.seed() + 3, p, shape));
     cycles(h, 500);
-    check_rate(h, 50, 8000, 0.8, "beside host traffic");
+    check_rate(h, 50, 8000, "beside host traffic");
     traffic_.stop();
     settle(h, 50000, "host traffic");
 
@@ -236,23 +236,27 @@ class EccScrubWalk : public EccScrubTest {
            location_col(scrub_location(0, scrub_.next_step[0])));
   }
 
-  // Each pseudo-channel must read at least share x window / interval - 2 blocks in the window. The
-  // share below 1 leaves room for scrubs that refresh delays, which the interval does not make up.
-  // Scrubs taken in the window are at most window / interval + 2, with one owed at its start, but
-  // scrubs taken before it can be read in it too. Those hold RMW buffer entries at its start, and
-  // they have fallen due since the scrub was turned on, which bounds the count twice.
-  void check_rate(Harness& h, uint32_t interval, uint64_t window, double share, const char* what) {
+  // While no scrub waits kScrubOwed intervals, the scrubs taken in a window of W cycles at one
+  // interval number from floor(W / interval) - kScrubOwed to ceil(W / interval) + kScrubOwed. A
+  // taken scrub holds an RMW buffer entry until its read has issued, so up to kScrubQueued taken
+  // scrubs are still unread at either end of the window. Reads reach the DFI a fixed delay after
+  // they issue, which moves the window without changing its length. The scrubs read in the window
+  // also cannot outnumber those that can have fallen due since its start. Both windows here keep
+  // every wait far below kScrubOwed intervals, with the host traffic outside the walk rows.
+  void check_rate(Harness& h, uint32_t interval, uint64_t window, const char* what) {
     uint64_t before[kNumPc] = {scrub_.reads[0], scrub_.reads[1]};
     uint64_t owed = most_due(h.cycle());
     cycles(h, window);
     uint64_t due = most_due(h.cycle());
+    uint64_t least = window / interval - kScrubOwed - kScrubQueued;
+    uint64_t limit = (window + interval - 1) / interval + kScrubOwed + kScrubQueued;
     for (int pc = 0; pc < kNumPc; pc++) {
       uint64_t count = scrub_.reads[pc] - before[pc];
-      double expected = double(window) / double(interval);
-      uint64_t most = due > before[pc] ? std::min(window / interval + 2 + kScrubQueued, due - before[pc]) : 0;
-      expect(h, double(count) >= share * expected - 2 && count <= most,
-             "%s: %llu scrub reads of PC%d in %llu cycles at SCRUB_INTERVAL %u, expected %.0f and at most %llu", what,
-             (unsigned long long)count, pc, (unsigned long long)window, interval, expected, (unsigned long long)most);
+      uint64_t most = due > before[pc] ? std::min(limit, due - before[pc]) : 0;
+      expect(h, count >= least && count <= most,
+             "%s: %llu scrub reads of PC%d in %llu cycles at SCRUB_INTERVAL %u, expected %llu to %llu", what,
+             (unsigned long long)count, pc, (unsigned long long)window, interval, (unsigned long long)least,
+             (unsigned long long)most);
       h.note("%s: PC%d read %llu blocks, at most %lld scrubs were due and unread at the start and %llu fell due in the window",
              what, pc, (unsigned long long)count, (long long)(owed - before[pc]), (unsigned long long)(due - owed));
     }

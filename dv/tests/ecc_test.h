@@ -23,6 +23,9 @@ constexpr int kScrubRows = 8;
 // Scrubs of one pseudo-channel that can be queued at once, one per RMW buffer entry
 constexpr uint32_t kScrubQueued = 8;
 
+// Due scrubs that one pseudo-channel can owe
+constexpr uint32_t kScrubOwed = 16;
+
 // Longest command delay, from the choice of a column to its command on the DFI
 constexpr uint64_t kMaxCommandDelay = 4;
 

@@ -1,4 +1,4 @@
-// Random testbench of the patrol scrub requester: interval, hold until grant, pause and walk.
+// Random testbench of the patrol scrub requester: pace, owed scrubs, hold until grant, pause and walk.
 module tb_scrub;
   import sbm_pkg::*;
 
@@ -41,27 +41,32 @@ module tb_scrub;
   endfunction
 
   // MODEL
-  // Scrub runs with ECC on, a nonzero interval and no pause. A request is owed once the engine has
-  // run for an interval since the last one was raised (or since it was turned on). It is raised
-  // when owed and none is waiting, or in the cycle after a waiting one is granted, and it waits
-  // until granted. A pause withdraws a waiting request and holds the count, and turning scrub
-  // off withdraws it and restarts the count. The walk moves on only at a grant.
-  bit              model_pending;
-  int unsigned     model_ticks;  // running cycles since the last raise
+  // Scrub runs with ECC on, a nonzero interval and no pause. A scrub falls due once the engine has
+  // run for an interval since the last one fell due (or since it was turned on), whatever is owed,
+  // until OWED_MAX are owed. With that many owed the next falls due in the cycle one is granted.
+  // A pause withdraws every owed scrub and holds the count, and turning scrub off withdraws them
+  // and restarts the count. The walk moves on only at a grant.
+  localparam int unsigned OWED_MAX = 16;
+
+  int unsigned     model_owed;
+  int unsigned     model_ticks;  // running cycles since the last scrub fell due
   longint unsigned model_blocks;  // grants since reset
 
   // Scenario counters, required to be nonzero at the end
   int unsigned     grants;
-  int unsigned     waits_past_interval;  // a request still waiting when the next fell due
-  int unsigned     withdrawn;
-  int unsigned     back_to_back;  // raised in the cycle after a grant
+  int unsigned     owed_several;  // a scrub fell due with another still owed
+  int unsigned     held;  // cycles with an interval used up and OWED_MAX owed
+  int unsigned     withdrawn;  // owed scrubs dropped by a pause or by turning scrub off
+  int unsigned     back_to_back;  // grants in consecutive cycles
+  int unsigned     changed_while_owed;
   int unsigned     row_steps;
+  bit              granted_last;
 
   function automatic scrub_req_t expected_request();
     scrub_req_t request;
     longint unsigned n;
     n = model_blocks;
-    request.valid = model_pending;
+    request.valid = model_owed != 0;
     request.col = col_t'(n % 32);
     request.bank = bank_t'((n / 32) % 16);
     request.row = row_t'((n / 512) % 32768);
@@ -76,28 +81,30 @@ module tb_scrub;
     interval = int'(cfg.scrub_interval);
     enabled  = cfg.ecc_enable && interval != 0;
     running  = enabled && !pwr_scrub_pause;
-    granted  = model_pending && arb_scrub_grant;
+    granted  = model_owed != 0 && arb_scrub_grant;
     if (granted) begin
       grants++;
+      if (granted_last) back_to_back++;
       if (model_blocks % 512 == 511) row_steps++;
       model_blocks++;
+      model_owed--;
     end
+    granted_last = granted;
     if (!enabled) begin
-      if (model_pending && !granted) withdrawn++;
-      model_pending = 1'b0;
-      model_ticks   = 0;
+      withdrawn += model_owed;
+      model_owed  = 0;
+      model_ticks = 0;
     end else if (!running) begin
-      if (model_pending && !granted) withdrawn++;
-      model_pending = 1'b0;
+      withdrawn += model_owed;
+      model_owed = 0;
     end else begin
       model_ticks++;
-      if (model_ticks >= interval && model_pending && !granted) waits_past_interval++;
-      if (model_ticks >= interval && (!model_pending || granted)) begin
-        if (granted) back_to_back++;
-        model_pending = 1'b1;
-        model_ticks   = 0;
-      end else if (granted) begin
-        model_pending = 1'b0;
+      if (model_ticks >= interval && model_owed < OWED_MAX) begin
+        if (model_owed != 0) owed_several++;
+        model_owed++;
+        model_ticks = 0;
+      end else if (model_ticks >= interval) begin
+        held++;
       end
     end
   endfunction
@@ -122,6 +129,102 @@ module tb_scrub;
     pause_pct = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 3);
   endfunction
 
+  // CYCLE CHECK
+  // Called with the inputs of the cycle set, before its rising edge
+  task automatic compare_and_step();
+    scrub_req_t due;
+    #1;
+    due = expected_request();
+    check(scrub_req == due, $sformatf(
+          "request %p, expected %p (block %0d)", scrub_req, due, model_blocks));
+    check(scrub_due == due.valid, $sformatf("scrub_due %0b with request %0b", scrub_due, due.valid
+          ));
+    model_step();
+    @(negedge clk);
+  endtask
+
+  // PACE ROUNDS
+  // Each round starts from reset, turns the scrub on at one interval and withholds grants in runs
+  // short enough that every scrub is granted within OWED_MAX intervals of falling due. The grants
+  // over the round must then be within OWED_MAX of the scrubs that fell due, floor(T / interval)
+  // for T cycles, and never above it. The wait of each scrub is timed from the model's fall cycles.
+  task automatic pace_rounds();
+    int unsigned intervals[4] = '{3, 10, 37, 50};
+    foreach (intervals[round]) begin
+      int unsigned interval;
+      int unsigned round_cycles;
+      int unsigned stall_left;
+      int unsigned free_left;  // grants are not withheld again before the owed scrubs are taken
+      int unsigned longest_stall;
+      int unsigned round_grants;
+      int unsigned fall_count;
+      int unsigned longest_wait;
+      int unsigned falls[$];  // cycles in which the owed scrubs fell due
+      interval = intervals[round];
+      round_cycles = 200 * interval + $urandom_range(0, interval - 1);
+      longest_stall = (OWED_MAX - 1) * interval - OWED_MAX;
+
+      rst_n = 1'b0;
+      arb_scrub_grant = 1'b0;
+      pwr_scrub_pause = 1'b0;
+      cfg.ecc_enable = 1'b1;
+      cfg.scrub_interval = '0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      model_owed = 0;
+      model_ticks = 0;
+      model_blocks = 0;
+      granted_last = 1'b0;
+
+      cfg.scrub_interval = SCRUB_INTERVAL_W'(interval);
+      stall_left = 0;
+      free_left = 0;
+      round_grants = 0;
+      longest_wait = 0;
+      for (int unsigned cycle = 0; cycle < round_cycles; cycle++) begin
+        int unsigned owed_before;
+        if (stall_left != 0) begin
+          stall_left--;
+          if (stall_left == 0) free_left = 2 * OWED_MAX;
+        end else if (free_left != 0) begin
+          free_left--;
+        end else if ($urandom_range(0, 3 * interval) == 0) begin
+          stall_left = $urandom_range(1, longest_stall);
+        end
+        arb_scrub_grant = scrub_req.valid && stall_left == 0;
+        if (model_owed != 0 && arb_scrub_grant) begin
+          longest_wait = max_int(longest_wait, int'(cycle - falls.pop_front()));
+          round_grants++;
+        end
+        owed_before = model_owed - int'(model_owed != 0 && arb_scrub_grant);
+        compare_and_step();
+        if (model_owed > owed_before) falls.push_back(cycle);
+      end
+      foreach (falls[k]) longest_wait = max_int(longest_wait, int'(round_cycles - falls[k]));
+
+      fall_count = round_cycles / interval;
+      check(longest_wait < OWED_MAX * interval, $sformatf(
+            "interval %0d: a scrub waited %0d cycles, so the round does not meet its condition",
+            interval,
+            longest_wait
+            ));
+      check(round_grants <= fall_count && round_grants + OWED_MAX >= fall_count, $sformatf(
+            "interval %0d: %0d grants in %0d cycles, expected %0d to %0d",
+            interval,
+            round_grants,
+            round_cycles,
+            fall_count - OWED_MAX,
+            fall_count
+            ));
+      $display("scrub: interval %0d, %0d grants in %0d cycles, longest wait %0d", interval,
+               round_grants, round_cycles, longest_wait);
+    end
+  endtask
+
+  function automatic int unsigned max_int(input int unsigned a, input int unsigned b);
+    return a > b ? a : b;
+  endfunction
+
   // SEQUENCE
   initial begin
     int unsigned seed;
@@ -131,14 +234,17 @@ module tb_scrub;
     cfg = '0;
     pwr_scrub_pause = 1'b0;
     arb_scrub_grant = 1'b0;
-    model_pending = 1'b0;
+    model_owed = 0;
     model_ticks = 0;
     model_blocks = 0;
     grants = 0;
-    waits_past_interval = 0;
+    owed_several = 0;
+    held = 0;
     withdrawn = 0;
     back_to_back = 0;
+    changed_while_owed = 0;
     row_steps = 0;
+    granted_last = 1'b0;
     stall_cycles = 0;
     pause_left = 0;
     new_segment();
@@ -153,17 +259,20 @@ module tb_scrub;
     rst_n = 1'b1;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
-      scrub_req_t due;
-      if (cycle % SEGMENT == 0 && cycle != 0) new_segment();
+      if (cycle % SEGMENT == 0 && cycle != 0) begin
+        if (model_owed != 0 && cfg.ecc_enable && cfg.scrub_interval != '0) changed_while_owed++;
+        new_segment();
+      end
 
       // reset in mid-walk: the walk starts again at block 0
       if (cycle == RESET_CYCLE) begin
         rst_n = 1'b0;
         arb_scrub_grant = 1'b0;
         repeat (2) @(negedge clk);
-        model_pending = 1'b0;
+        model_owed = 0;
         model_ticks = 0;
         model_blocks = 0;
+        granted_last = 1'b0;
         rst_n = 1'b1;
       end
 
@@ -179,26 +288,28 @@ module tb_scrub;
       else if ($urandom_range(0, 499) == 0) stall_cycles = $urandom_range(1, 400);
       arb_scrub_grant = scrub_req.valid && stall_cycles == 0 && $urandom_range(0, 99) < grant_pct;
 
-      #1;
-      due = expected_request();
-      check(scrub_req == due, $sformatf(
-            "request %p, expected %p (block %0d)", scrub_req, due, model_blocks));
-      check(scrub_due == due.valid, $sformatf("scrub_due %0b with request %0b", scrub_due, due.valid
-            ));
-      model_step();
-      @(negedge clk);
+      compare_and_step();
     end
 
     check(grants > 10000 && row_steps > 10, $sformatf(
           "only %0d grants, %0d row steps", grants, row_steps));
-    check(waits_past_interval > 100 && withdrawn > 10 && back_to_back > 100, $sformatf(
-          "late grants %0d, withdrawn requests %0d, back-to-back raises %0d",
-          waits_past_interval,
-          withdrawn,
-          back_to_back
-          ));
-    $display("scrub: %0d grants, %0d row steps, %0d late, %0d withdrawn, %0d back to back", grants,
-             row_steps, waits_past_interval, withdrawn, back_to_back);
+    check(
+        owed_several > 100 && held > 100 && withdrawn > 20 && back_to_back > 100 &&
+          changed_while_owed > 2,
+        $sformatf(
+        "%0d falls with scrubs owed, %0d held cycles, %0d withdrawn, %0d back-to-back grants, %0d %s",
+        owed_several,
+        held,
+        withdrawn,
+        back_to_back,
+        changed_while_owed,
+        "settings changed with scrubs owed"
+        ));
+    $display("scrub: %0d grants, %0d row steps, %0d falls with scrubs owed, %0d held cycles",
+             grants, row_steps, owed_several, held);
+    $display("scrub: %0d withdrawn, %0d back-to-back grants", withdrawn, back_to_back);
+
+    pace_rounds();
     $display("scrub: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "scrub: FAILED");
     $finish;
