@@ -312,8 +312,12 @@ def main():
     have_control = sum(row["kind"] == "control" for row in rows)
     want_control = (len(rows) + count + 1) // 2 - have_control
     control_count = min(max(0, min(count, want_control)), len(control))
+    # A draw from lines with too few of one kind takes the rest from the other kind, and later
+    # draws bring the table back to half control logic.
+    other_count = min(count - control_count, len(other))
+    control_count = min(count - other_count, len(control))
     picks = shuf(control, seed)[:control_count]
-    picks += shuf(other, seed + 1)[:count - control_count]
+    picks += shuf(other, seed + 1)[:other_count]
     if len(picks) < count:
         print(f"draw: only {len(picks)} candidate lines for {count} rows", file=sys.stderr)
         return 1
