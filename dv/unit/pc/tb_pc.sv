@@ -102,6 +102,9 @@ module tb_pc;
     bit                    fwd;
     int                    fwd_source;    // youngest write to the block inserted before the read
     int                    bypass;
+    bit                    rmw;           // partial write with ECC on: merged with its old data
+    bit                    old_read;      // its RMW read has issued
+    logic [AXI_DATA_W-1:0] old_data;      // returned for that read
   } request_t;
 
   request_t requests      [        $];
@@ -123,6 +126,7 @@ module tb_pc;
     r.data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     r.strb  = full_mask ? '1 : {$urandom};
     if (!full_mask && r.strb == '1) r.strb[0] = 1'b0;
+    if (!full_mask && r.strb == '0 && cfg.ecc_enable) r.strb[1] = 1'b1;
     r.slot         = -1;
     r.insert_cycle = -1;
     r.issued       = 0;
@@ -130,6 +134,9 @@ module tb_pc;
     r.fwd          = 0;
     r.fwd_source   = -1;
     r.bypass       = 0;
+    r.rmw          = write && cfg.ecc_enable && !full_mask;
+    r.old_read     = 0;
+    r.old_data     = '0;
     requests.push_back(r);
     if (write) write_backlog.push_back(requests.size() - 1);
     else read_backlog.push_back(requests.size() - 1);
@@ -179,6 +186,14 @@ module tb_pc;
   int fwd_in_flight;
   int fwd_in_flight_max;
 
+  // OLD DATA OF RMW READS
+  typedef struct {
+    longint    due;
+    rmw_fill_t fill;
+  } fill_due_t;
+  fill_due_t fill_queue    [$];
+  int        rd_lanes_taken;  // read insert lanes the RMW reads of the last write inserts take
+
   // DRAM MODEL
   timing_checker rules;
   typedef struct {
@@ -191,6 +206,7 @@ module tb_pc;
   typedef struct {
     longint cycle;
     bit     write;
+    bit     ap;
   } column_log_t;
   column_log_t        column_log                                                        [$];
   longint             refresh_start_ck;
@@ -248,6 +264,8 @@ module tb_pc;
     tag_in_flight = 0;
     fwd_in_flight = 0;
     fwd_in_flight_max = 0;
+    fill_queue.delete();
+    rd_lanes_taken = 0;
     data_due.delete();
     column_log.delete();
     refreshes = 0;
@@ -327,7 +345,7 @@ module tb_pc;
     if (!insert_enable) return;
 
     lanes = 0;
-    while (lanes < INSERT_LANES && read_backlog.size() > 0 && rq_free > 0) begin
+    while (lanes < INSERT_LANES - rd_lanes_taken && read_backlog.size() > 0 && rq_free > 0) begin
       int id;
       int slot;
       id   = read_backlog[0];
@@ -404,6 +422,15 @@ module tb_pc;
     fwd_in_flight -= fwds;
     rr_tag_credit = 2'(tags);
     rr_fwd_credit = 2'(fwds);
+  endfunction
+
+  // Fills come back in issue order, up to one per column slot and cycle
+  function automatic void drive_fills();
+    rr_rmw_fill = '0;
+    for (int k = 0; k < COL_SLOTS; k++) begin
+      if (fill_queue.size() == 0 || fill_queue[0].due > cycle) break;
+      rr_rmw_fill[k] = fill_queue.pop_front().fill;
+    end
   endfunction
 
   // COMMAND MONITOR
@@ -528,6 +555,63 @@ module tb_pc;
           "ACT while the PC is held");
   endfunction
 
+  // An RMW read belongs to the oldest partial write of its block that has not had one, and comes
+  // after every older write to the block. A forwarded one takes the data of the youngest of them,
+  // which must have a full mask. The old data go back on the fill lanes after the read delay.
+  function automatic void rmw_read(input int s, input rd_issue_t issue);
+    int id;
+    int source;
+    id = -1;
+    foreach (open_writes[k]) begin
+      int w;
+      w = open_writes[k];
+      if (requests[w].rmw && !requests[w].old_read && requests[w].bank == int'(issue.bank) &&
+          requests[w].row == int'(issue.row) && requests[w].col == int'(issue.col)) begin
+        id = w;
+        break;
+      end
+    end
+    check(id >= 0, $sformatf(
+          "RMW read of bank %0d row %0d col %0d matches no partial write",
+          issue.bank,
+          issue.row,
+          issue.col
+          ));
+    if (id < 0) return;
+
+    source = -1;
+    for (int w = 0; w < id; w++) begin
+      if (requests[w].write && requests[w].insert_cycle >= 0 && same_block(w, id)) begin
+        check(requests[w].issued, $sformatf(
+              "RMW read of write %0d before older write %0d to its block", id, w));
+        source = w;
+      end
+    end
+
+    requests[id].old_read = 1;
+    if (issue.fwd) begin
+      check(source >= 0 && requests[source].strb == '1, $sformatf(
+            "RMW read of write %0d forwarded without an older full write", id));
+      requests[id].old_data = pc_fwd_data[s];
+      if (source >= 0) begin
+        check(pc_fwd_data[s] == requests[source].data, $sformatf(
+              "RMW read of write %0d forwarded wrong data (write %0d)", id, source));
+      end
+      fwd_in_flight++;
+      fwd_return[cycle+return_delay] = fwd_return.exists(cycle + return_delay) ?
+          fwd_return[cycle+return_delay] + 1 : 1;
+    end else begin
+      for (int w = 0; w < AXI_DATA_W / 32; w++) requests[id].old_data[32*w+:32] = $urandom;
+    end
+    fill_queue.push_back('{
+        due: cycle + return_delay,
+        fill: '{valid: 1'b1, entry: issue.rmw_entry, ce: '0, ue: '0, data: requests[id].old_data}
+    });
+    tag_in_flight++;
+    tag_return[cycle+return_delay] = tag_return.exists(cycle + return_delay) ?
+        tag_return[cycle+return_delay] + 1 : 1;
+  endfunction
+
   function automatic void monitor_column(input int s, input longint ck);
     col_cmd_t  c;
     rd_issue_t issue;
@@ -556,7 +640,7 @@ module tb_pc;
       if (mode_history[1] == POLICY_CLOSED && mode_history[2] == POLICY_CLOSED) begin
         check(c.ap, $sformatf("closed mode column to bank %0d without auto-precharge", c.bank));
       end
-      column_log.push_back('{cycle: cycle, write: c.cmd == COL_WR});
+      column_log.push_back('{cycle: cycle, write: c.cmd == COL_WR, ap: c.ap});
       if (c.cmd == COL_WR) begin
         int id;
         id = -1;
@@ -590,8 +674,9 @@ module tb_pc;
               row,
               c.col
               ));
-        id = slot_owner[issue.port][issue.slot];
-        check(id >= 0, "read issue for a slot with no read");
+        id = issue.rmw ? -1 : slot_owner[issue.port][issue.slot];
+        if (issue.valid && issue.rmw) rmw_read(s, issue);
+        else check(id >= 0, "read issue for a slot with no read");
         if (id >= 0) begin
           check(
               requests[id].bank == int'(c.bank) && requests[id].col == int'(c.col) &&
@@ -620,8 +705,13 @@ module tb_pc;
       if (issue.valid) begin
         int id;
         check(issue.fwd, "read issue without a column that is not forwarded");
-        id = slot_owner[issue.port][issue.slot];
-        check(id >= 0, "forwarded read for a slot with no read");
+        id = issue.rmw ? -1 : slot_owner[issue.port][issue.slot];
+        if (issue.rmw) begin
+          rmw_read(s, issue);
+          column_log.push_back('{cycle: cycle, write: 0, ap: 0});
+        end else begin
+          check(id >= 0, "forwarded read for a slot with no read");
+        end
         if (id >= 0) begin
           int source;
           source = requests[id].fwd_source;
@@ -635,7 +725,7 @@ module tb_pc;
           requests[id].fwd = 1;
           retire(id);
           slot_owner[issue.port][issue.slot] = -1;
-          column_log.push_back('{cycle: cycle, write: 0});
+          column_log.push_back('{cycle: cycle, write: 0, ap: 0});
           tag_in_flight++;
           fwd_in_flight++;
           if (fwd_in_flight > fwd_in_flight_max) fwd_in_flight_max = fwd_in_flight;
@@ -662,6 +752,18 @@ module tb_pc;
         data_due.delete(ck);
         data = requests[due.id].data[due.beat*DFI_DATA_W+:DFI_DATA_W];
         mask = ~requests[due.id].strb[due.beat*DFI_MASK_W+:DFI_MASK_W];
+        // an RMW write sends the whole block, its new bytes over the old data
+        if (requests[due.id].rmw) begin
+          logic [AXI_DATA_W-1:0] merged;
+          check(requests[due.id].old_read, $sformatf(
+                "write %0d reached the DFI before its RMW read", due.id));
+          for (int b = 0; b < AXI_STRB_W; b++) begin
+            merged[8*b+:8] = requests[due.id].strb[b] ? requests[due.id].data[8*b+:8] :
+                requests[due.id].old_data[8*b+:8];
+          end
+          data = merged[due.beat*DFI_DATA_W+:DFI_DATA_W];
+          mask = '0;
+        end
         check(seen_wrdata[k].en, $sformatf(
               "write %0d beat %0d missing at CK %0d", due.id, due.beat, ck));
         check(seen_wrdata[k].data == data && seen_wrdata[k].mask == mask, $sformatf(
@@ -725,7 +827,10 @@ module tb_pc;
       mode_history = {mode_history[1:0], cfg_q.policy_mode};
       peer_refab_ready = refab_history[peer_delay];
 
+      rd_lanes_taken = int'(pc_rd_lanes_taken);
+      rq_free -= rd_lanes_taken;
       drive_credits();
+      drive_fills();
       drive_inserts();
     end else begin
       peer_refab_ready = 1'b0;
@@ -1241,6 +1346,49 @@ module tb_pc;
     finish_scenario();
   endtask
 
+  // A write batch that reaches BATCH.MAX_WRITE_BATCH while a read waits ends in the cycle of its
+  // last column. In adaptive mode that column carries auto-precharge, because no queued read hits
+  // its page. The read waits on a partial write to another row of the bank, which comes last, so
+  // the next write batch follows at once and the column log shows no read between the two.
+  task automatic test_write_cap_precharge();
+    cfg = default_cfg();
+    cfg.max_write_batch = 4;
+    start("write_cap_precharge");
+    pwr_pc_ctrl.hold = 1'b1;
+    hold_since = cycle;
+    for (int i = 0; i < 8; i++) void'(add_write(3, 10, i, 1));
+    void'(add_write(3, 11, 0, 0));
+    run_cycles(10);
+    void'(add_read(0, 3, 11, 0));
+    run_cycles(10);
+    pwr_pc_ctrl.hold = 1'b0;
+    drain("write_cap_precharge");
+    check(column_log.size() >= 4 && column_log[3].write && column_log[3].ap,
+          "fourth write, the last of the capped batch, without auto-precharge");
+    finish_scenario();
+  endtask
+
+  // With ECC on, a host read waits on the second of two partial writes to one block, whose RMW
+  // read waits on the first. Once the first write has issued no write is issuable until the second
+  // RMW read has issued, so the RAW batch must end there and give the bus back to reads.
+  task automatic test_ecc_raw_unissuable();
+    int first;
+    int second;
+    int host_read;
+    cfg = default_cfg();
+    cfg.ecc_enable = 1'b1;
+    start("ecc_raw_unissuable");
+    first  = add_write(6, 70, 4, 0);
+    second = add_write(6, 70, 4, 0);
+    run_cycles(3);
+    host_read = add_read(0, 6, 70, 4);
+    wait_issued(host_read, 1000, "ecc_raw_unissuable");
+    check(requests[first].old_read && requests[second].old_read,
+          "ecc_raw_unissuable: a partial write went without its RMW read");
+    drain("ecc_raw_unissuable");
+    finish_scenario();
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -1276,6 +1424,8 @@ module tb_pc;
     test_random(1);
     test_random(2, 5);
     test_random(3, 2);
+    test_write_cap_precharge();
+    test_ecc_raw_unissuable();
 
     $display("pc: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "pc: %0d errors", errors);
