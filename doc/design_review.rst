@@ -584,6 +584,18 @@ Findings against the code and its checks, after the reviews of the plan.
      - The write queue raises the pin of a forwarding RMW read itself, one cycle after its lookup,
        as for a host read.
      - ``ecc_rmw_write_issue_same_cycle``, ``sbm_write_queue_chk.a_pin_held``
+   * - K7
+     - A due scrub that waited for an RMW buffer entry stopped the interval count, so every wait
+       delayed each later scrub. Beside traffic with 40% partial writes at SCRUB_INTERVAL 50, a
+       pseudo-channel read 114 to 123 blocks in 8,000 cycles where the interval asks for 160,
+       and the specification promised no lower rate.
+     - Pace lost, spec gap
+     - The count runs on while scrubs wait, and up to 16 owed scrubs are taken back to back once
+       entries free. The specification (Patrol scrub) gives the rate bounds over a window and what
+       a pause, a disable and an interval change do to owed scrubs. A scrub that has waited 8
+       cycles with port grants takes the next free RMW entry ahead of partial port writes.
+     - ``ecc_scrub_walk`` (151 to 161 blocks on seeds 1 to 3, floor 136), ``unit/scrub``,
+       ``sbm_scrub_chk``
 
 Test plan
 ---------
