@@ -1,19 +1,15 @@
 [tasks]
 prove
-bmc
 reach
 
 [options]
 prove: mode prove
 prove: depth 4
-bmc: mode bmc
-bmc: depth 24
 reach: mode cover
 reach: depth 12
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
 reach: smtbmc yices
 
 [script]
