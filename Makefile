@@ -78,8 +78,9 @@ formal:
 	wait $$proofs || status=1; exit $$status
 
 # PLANTED FAULTS
-# The baseline of a unit test runs on the unit build of the last make test, where that build is
-# current, instead of building the unchanged unit again.
+# A unit test's baseline is taken from the last make test where its unit build is current. The
+# first seed's outcome there is reused, and a later seed runs on that build only for a fault that
+# the earlier seeds did not catch.
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --parallel $(JOBS) --jobs 1 --reuse $(BUILD)/cov
 

@@ -31,6 +31,7 @@ CORES = len(os.sched_getaffinity(0))
 VERILATOR_JOBS = "1"  # a unit build runs beside other jobs, and one file takes most of its time
 TIMES = LOGS / "times.json"
 STEPS = LOGS / "steps.json"  # wall and CPU seconds of every build and run of the last call
+RESULTS = LOGS / "results.json"  # outcome and binary of every test run, for the planted faults
 
 # Unit testbenches run for seconds, so their C++ is built with little optimisation to save build
 # time, and Verilator splits its long functions, because clang takes far longer on one long
@@ -39,6 +40,7 @@ STEPS = LOGS / "steps.json"  # wall and CPU seconds of every build and run of th
 # 151 s but the run 119 s. The top-level harness keeps the default, because its tests run long.
 UNIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 UNIT_SPLIT = ["--output-split-cfuncs", "300"]
+
 
 # Clang where one is installed, because g++ took over 3 GB for one function of unit/pc. It takes
 # the coroutines of --timing from C++20, not from the flag that Verilator sets up for g++.
@@ -61,6 +63,7 @@ UNIT_CACHE = "OBJCACHE=ccache" if CCACHE else ""
 MUTANT_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 MUTANT_TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-fsyntax-only"
+
 
 # Verilator writes its headers just before it compiles them, and the cache would pass over every
 # precompiled header as too new. Clang must also leave the time out of the precompiled header,
@@ -303,6 +306,14 @@ def cache_counts():
     return hits, int(stats.get("cache_miss", 0))
 
 
+def binary_stamp(test):
+    """Modification time of the test's binary, which ties a recorded outcome to one build."""
+    try:
+        return Path(test.command[0]).stat().st_mtime_ns
+    except OSError:
+        return None
+
+
 def build_log(key):
     return LOGS / f"{key.replace('/', '_')}.build.log"
 
@@ -350,7 +361,7 @@ def main():
 
     # A coverage build goes into a folder of its own, because make would take a plain top
     # harness as up to date.
-    global BUILD, LOGS, TIMES, STEPS
+    global BUILD, LOGS, TIMES, STEPS, RESULTS
     extra_flags = shlex.split(args.vflags)
     top_flags = extra_flags
     if args.build:
@@ -360,6 +371,7 @@ def main():
     LOGS = BUILD / "logs"
     TIMES = LOGS / "times.json"
     STEPS = LOGS / "steps.json"
+    RESULTS = LOGS / "results.json"
     use_cache(BUILD / "ccache")
     cache_start = cache_counts()
     if args.coverage:
@@ -417,6 +429,7 @@ def main():
     ready = [t for t in order if t.build_key in build_failure]
     state = threading.Condition()
     counts = {"passed": 0, "failed": 0, "known": 0}
+    results = json.loads(RESULTS.read_text()) if RESULTS.exists() else {}
     steps = []  # (seconds, label) of every build and run, for the longest-steps list
     runner_errors = []
 
@@ -456,6 +469,8 @@ def main():
         if test.build_key not in build_failure:
             times[test.label] = round(seconds, 1)
             steps.append((seconds, cpu, f"run {test.label}"))
+        results[test.label] = {"outcome": "pass" if reason is None else "fail",
+                               "binary": binary_stamp(test)}
         issue = known_reason(known, test)
         if reason is None:
             counts["passed"] += 1
@@ -507,6 +522,7 @@ def main():
     passed, failed, known_failed = counts["passed"], counts["failed"], counts["known"]
     TIMES.parent.mkdir(parents=True, exist_ok=True)
     TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+    RESULTS.write_text(json.dumps(results, indent=1, sort_keys=True) + "\n")
 
     # Wall time swells on a loaded machine, so each step also gives its CPU seconds, which the
     # budget of CI is counted in.

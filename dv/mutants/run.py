@@ -279,37 +279,65 @@ def current_build(folder, name):
     return sources > 0
 
 
-def reused_baseline(test_name, jobs, reuse):
-    """Seeds of a unit test on the unit build of an earlier make test in the folder reuse, or None
-    where that build is missing or older than its sources. Only the working tree is compared,
-    and top-level builds, which count coverage there, are never taken."""
-    if not test_name.startswith("unit/"):
-        return None
-    runner = load_runner(ROOT, jobs)
-    runner.BUILD = reuse
-    runner.LOGS = reuse / "logs" / "mutant_baseline"
-    unit, _ = runner.unit_tests([], regress=True)
-    tests = [test for test in unit if test.name == test_name]
-    if not tests or not current_build(reuse / test_name, test_name.split("/", 1)[1]):
-        return None
-    times = {}
-    seeds = run_seeds(runner, tests, None, times)
-    print(f"baseline {test_name:22} on the build of {reuse.relative_to(ROOT)} took "
-          f"{seconds(times)}", flush=True)
-    return seeds
+class ReusedBaseline:
+    """Seeds of a unit test on the unit build of an earlier make test in the folder reuse, found
+    one at a time as the faulty copies ask for them. Most faults are caught on the first seed, so
+    the later seeds of a baseline run only for a fault that the first one misses. The first seed
+    ran in make test on the same build, and its outcome there is taken where it names this
+    binary."""
+
+    def __init__(self, test_name, jobs, reuse):
+        self.name = test_name
+        self.runner = load_runner(ROOT, jobs)
+        self.runner.BUILD = reuse
+        self.runner.LOGS = reuse / "logs" / "mutant_baseline"
+        unit, _ = self.runner.unit_tests([], regress=True)
+        self.tests = {test.seed: test for test in unit if test.name == test_name}
+        self.known = {}
+        self.locks = {seed: threading.Lock() for seed in self.tests}
+        results = reuse / "logs" / "results.json"
+        self.recorded = json.loads(results.read_text()) if results.exists() else {}
+
+    @staticmethod
+    def usable(test_name, reuse):
+        """True where the unit build of test_name in reuse is current."""
+        return (test_name.startswith("unit/")
+                and current_build(reuse / test_name, test_name.split("/", 1)[1]))
+
+    def get(self, seed):
+        if seed not in self.locks:
+            return None
+        with self.locks[seed]:
+            if seed not in self.known:
+                test = self.tests[seed]
+                entry = self.recorded.get(test.label)
+                if isinstance(entry, dict) and entry.get("binary") == self.runner.binary_stamp(test):
+                    self.known[seed] = entry["outcome"]
+                    source = "recorded by make test"
+                else:
+                    times = {}
+                    self.known[seed] = run_seeds(self.runner, [test], None, times)[seed]
+                    source = f"took {seconds(times)}"
+                print(f"baseline {self.name:22} seed {seed} {self.known[seed]} ({source})",
+                      flush=True)
+            return self.known[seed]
+
+    def __iter__(self):
+        return iter(dict(self.known))
+
+    def __getitem__(self, seed):
+        return self.known[seed]
+
+    def values(self):
+        return list(self.known.values())
 
 
-def baseline(build, test_name, jobs, revision, reuse=None):
-    """Seeds of the test on the unchanged RTL, cached per test and commit."""
+def baseline(build, test_name, jobs, revision):
+    """Seeds of the test on the unchanged RTL, built in a copy of its own and cached per test and
+    commit."""
     cache = build / "baseline" / (revision or "tree") / f"{test_name.replace('/', '_')}.json"
     if cache.exists():
         return json.loads(cache.read_text())
-    if reuse is not None and revision is None:
-        seeds = reused_baseline(test_name, jobs, reuse)
-        if seeds is not None:
-            cache.parent.mkdir(parents=True, exist_ok=True)
-            cache.write_text(json.dumps(seeds))
-            return seeds
     tree = build / "baseline" / test_name.replace("/", "_")
     make_tree(tree, revision)
     times = {}
@@ -430,9 +458,18 @@ def main():
     references = {}
     times = {row["id"]: {} for row in selected}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        reuse = (ROOT / args.reuse).resolve() if args.reuse else None
-        pending = {pool.submit(baseline, build, name, args.jobs, args.revision, reuse): name
-                   for name in sorted({row["test"] for row in selected})}
+        reuse = (ROOT / args.reuse).resolve() if args.reuse and not args.revision else None
+        pending = {}
+        for name in sorted({row["test"] for row in selected}):
+            if reuse is not None and ReusedBaseline.usable(name, reuse):
+                references[name] = ReusedBaseline(name, args.jobs, reuse)
+                for row in selected:
+                    if row["test"] == name:
+                        pending[pool.submit(run_row, row, build, args.jobs, args.keep,
+                                            args.revision, references[name],
+                                            times[row["id"]])] = row
+            else:
+                pending[pool.submit(baseline, build, name, args.jobs, args.revision)] = name
         while pending:
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
