@@ -4,7 +4,7 @@ module tb_axi_port;
   import axi_model_pkg::*;
 
   localparam int NUM_IDS = 1 << AXI_ID_W;
-  localparam int DRAIN_LIMIT = 100000;
+  localparam int DRAIN_LIMIT = 20000;
 
   logic                                             clk;
   logic                                             rst_n;
@@ -14,6 +14,7 @@ module tb_axi_port;
 
   int                                               checks;
   int                                               errors;
+  int                                               longest_drain;
 
   // DUT SIGNALS
   logic                                             axi_awvalid;
@@ -355,6 +356,7 @@ module tb_axi_port;
       @(posedge clk);
       waited++;
     end
+    if (waited > longest_drain) longest_drain = waited;
     check(traffic_done(), $sformatf("%s: traffic did not drain in %0d cycles", name, DRAIN_LIMIT));
     repeat (10) @(posedge clk);
     check(!port_active, $sformatf("%s: port still active when idle", name));
@@ -1050,6 +1052,7 @@ module tb_axi_port;
   initial begin
     checks = 0;
     errors = 0;
+    longest_drain = 0;
     cycle  = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1117,6 +1120,7 @@ module tb_axi_port;
     $display("tags: read %0d staged, %0d rest; write %0d staged, %0d rest", rd_staged_tags,
              rd_rest_tags, wr_staged_tags, wr_rest_tags);
     check(rd_rest_tags > 1000 && wr_rest_tags > 1000, "too few rest-of-burst tags");
+    $display("axi_port: longest drain %0d cycles of %0d", longest_drain, DRAIN_LIMIT);
     $display("axi_port: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "axi_port failed");
     $finish;
