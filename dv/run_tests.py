@@ -41,6 +41,11 @@ RESULTS = LOGS / "results.json"  # outcome and binary of every test run, for the
 UNIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 UNIT_SPLIT = ["--output-split-cfuncs", "300"]
 
+# These units build without optimisation, because their first seed runs for under a second and
+# their faulty copies stop within a second. On unit/pc, -O1 took 1.7 times the CPU of -O0 on the
+# code of the clocked logic, but its first seed ran for 14 s at -O1 and for over 100 s at -O0.
+UNOPTIMISED_UNITS = {"bank_timing", "init_power", "page_policy", "regs"}
+UNIT_NO_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Clang where one is installed, because g++ took over 3 GB for one function of unit/pc. It takes
 # the coroutines of --timing from C++20, not from the flag that Verilator sets up for g++.
@@ -64,6 +69,10 @@ MUTANT_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 MUTANT_TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-fsyntax-only"
 
+# Without the precompiled header every file parses the model headers again, which took clang
+# 4.4 s of CPU per file on unit/pc. Such a build writes files four times the default size, so it
+# has a quarter of the files.
+NO_PCH_SPLIT = ["--output-split", "80000"]
 
 # Verilator writes its headers just before it compiles them, and the cache would pass over every
 # precompiled header as too new. Clang must also leave the time out of the precompiled header,
@@ -216,7 +225,9 @@ def unit_tests(extra_flags, regress=False):
         files = folder / "files.f"
         mdir = BUILD / "unit" / name
         key = f"unit/{name}"
-        groups, pch = ("0", NO_PCH) if key in shared else (UNIT_GROUPS, "")
+        groups, pch, split = (("0", NO_PCH, NO_PCH_SPLIT) if key in shared
+                              else (UNIT_GROUPS, "", []))
+        opt = UNIT_NO_OPT if name in UNOPTIMISED_UNITS else UNIT_OPT
         builds[key] = (
             [
                 "verilator",
@@ -228,8 +239,9 @@ def unit_tests(extra_flags, regress=False):
                 "--output-groups",
                 groups,
                 *UNIT_SPLIT,
+                *split,
                 "-MAKEFLAGS",
-                " ".join(filter(None, [UNIT_OPT, UNIT_CXX, UNIT_CACHE, pch])),
+                " ".join(filter(None, [opt, UNIT_CXX, UNIT_CACHE, pch])),
                 *UNIT_CFLAGS,
                 *extra_flags,
                 "-f",
