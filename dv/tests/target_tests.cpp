@@ -281,9 +281,11 @@ SBM_REGISTER_TEST("perf_random", PerfRandom);
 
 // TARGET 4: BYPASS LIMIT AND LATENCY
 // Ports 0 to 2 keep 16 single-beat reads each on random columns of page (PC0, bank b, row X).
-// Every 1,000 cycles port 3 reads bank b at another row, 50 times. Each limit is its own test so
-// that every run stays near a minute.
-template <unsigned kLimit>
+// Every 1,000 cycles port 3 reads bank b at another row, kReads times, and then kVictims times
+// with the hits paused around each read. Target 4 runs 50 and 40 at limit 8. The other limits run
+// 15 and 20 in make test, with the checks unchanged, and 50 and 40 as the _long tests of make
+// regress.
+template <unsigned kLimit, int kReads = 50, int kVictims = 40>
 class BypassLimit : public TargetTest {
   void run(Harness& h) override {
     h.add_listener(&bypass_);
@@ -312,7 +314,7 @@ class BypassLimit : public TargetTest {
         });
       }
       auto d = std::make_shared<Draw>(port_seed(h.seed(), 3) + limit * 1000);
-      auto left = std::make_shared<int>(50);
+      auto left = std::make_shared<int>(kReads);
       traffic_.set_source(3, [=](Access& access) {
         if ((*left)-- <= 0) return false;
         int other = int(d->below(kNumRows - 1));
@@ -321,15 +323,15 @@ class BypassLimit : public TargetTest {
         access.gap = 1000;
         return true;
       });
-      cycles(h, 50 * 1000 + 500);
+      cycles(h, kReads * 1000 + 500);
       traffic_.stop();
       settle(h, 20000, "bypass run");
       uint64_t matched = bypass_.checked() - checked;
       h.note("target 4, BYPASS_LIMIT %u: %llu port 3 reads, most younger hits before one of them %u (required at "
              "most %u), worst latency so far %llu cycles",
              limit, (unsigned long long)matched, bypass_.worst(), limit, (unsigned long long)latency_.worst());
-      expect(h, matched == 50, "limit %u: %llu of 50 port 3 reads matched to their RD", limit,
-             (unsigned long long)matched);
+      expect(h, matched == uint64_t(kReads), "limit %u: %llu of %d port 3 reads matched to their RD", limit,
+             (unsigned long long)matched, kReads);
 
       h.note("limit %u: %llu bypassing hits in the cycle after a hit to the bank, %llu counts reaching the limit with "
              "a younger hit waiting", limit, (unsigned long long)(h.cover_count("bypass_consecutive_hits") - consecutive),
@@ -349,7 +351,6 @@ class BypassLimit : public TargetTest {
   // checks that runs of hits to the bank in consecutive cycles cross the limit while younger hits
   // wait, which is where a count one cycle late would let one bypass too many through.
   void separated(Harness& h, int bank, int row, unsigned limit) {
-    static constexpr int kVictims = 40;
     static constexpr uint64_t kPeriod = 300;
     static constexpr uint64_t kQuiet = 8;
     static constexpr unsigned kOutstanding = 20;   // per hit port, so the queue of 64 never fills
@@ -398,14 +399,20 @@ class BypassLimit : public TargetTest {
 
   BypassChecker bypass_;
 };
-using BypassLimit1 = BypassLimit<1>;
-using BypassLimit4 = BypassLimit<4>;
+using BypassLimit1 = BypassLimit<1, 15, 20>;
+using BypassLimit4 = BypassLimit<4, 15, 20>;
 using BypassLimit8 = BypassLimit<8>;
-using BypassLimit15 = BypassLimit<15>;
+using BypassLimit15 = BypassLimit<15, 15, 20>;
+using BypassLimit1Long = BypassLimit<1>;
+using BypassLimit4Long = BypassLimit<4>;
+using BypassLimit15Long = BypassLimit<15>;
 SBM_REGISTER_TEST("bypass_limit_1", BypassLimit1);
 SBM_REGISTER_TEST("bypass_limit_4", BypassLimit4);
 SBM_REGISTER_TEST("bypass_limit_8", BypassLimit8);
 SBM_REGISTER_TEST("bypass_limit_15", BypassLimit15);
+SBM_REGISTER_TEST("bypass_limit_1_long", BypassLimit1Long);
+SBM_REGISTER_TEST("bypass_limit_4_long", BypassLimit4Long);
+SBM_REGISTER_TEST("bypass_limit_15_long", BypassLimit15Long);
 
 }  // namespace
 }  // namespace sbm
