@@ -441,7 +441,7 @@ def main():
     ready = [t for t in order if t.build_key in build_failure]
     state = threading.Condition()
     counts = {"passed": 0, "failed": 0, "known": 0}
-    results = json.loads(RESULTS.read_text()) if RESULTS.exists() else {}
+    results = {}
     steps = []  # (seconds, label) of every build and run, for the longest-steps list
     runner_errors = []
 
@@ -534,7 +534,10 @@ def main():
     passed, failed, known_failed = counts["passed"], counts["failed"], counts["known"]
     TIMES.parent.mkdir(parents=True, exist_ok=True)
     TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
-    RESULTS.write_text(json.dumps(results, indent=1, sort_keys=True) + "\n")
+    # Read again just before writing, so that the outcomes of a call that ran alongside are kept
+    recorded = json.loads(RESULTS.read_text()) if RESULTS.exists() else {}
+    recorded.update(results)
+    RESULTS.write_text(json.dumps(recorded, indent=1, sort_keys=True) + "\n")
 
     # Wall time swells on a loaded machine, so each step also gives its CPU seconds, which the
     # budget of CI is counted in.
