@@ -43,8 +43,9 @@ UNIT_SPLIT = ["--output-split-cfuncs", "300"]
 
 # These units build without optimisation, because their first seed runs for under a second and
 # their faulty copies stop within a second. On unit/pc, -O1 took 1.7 times the CPU of -O0 on the
-# code of the clocked logic, but its first seed ran for 14 s at -O1 and for over 100 s at -O0.
-UNOPTIMISED_UNITS = {"bank_timing", "init_power", "page_policy", "regs"}
+# code of the clocked logic, but its first seed ran for 12 s at -O1 and for over 100 s at -O0.
+# unit/bank_timing ran for 94 s at -O0 against about 9 s at -O1.
+UNOPTIMISED_UNITS = {"init_power", "page_policy", "regs"}
 UNIT_NO_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Clang where one is installed, because g++ took over 3 GB for one function of unit/pc. It takes
