@@ -66,7 +66,6 @@ module sbm_scheduler
 );
 
   localparam int unsigned WDATA_DELAY_MAX = 16;  // write-data read delay in cycles, WL up to 60 CK
-  localparam int unsigned ROW_PHASE = 2 * PC_ID;
 
   function automatic bank_t first_bank(input bank_mask_t mask);
     first_bank = '0;
@@ -91,85 +90,66 @@ module sbm_scheduler
   assign sched_col_issue = col_issue_q;
   assign sched_row_issue = row_issue_q;
 
-  // DECODED ISSUE REGISTERS
-  // The banks and groups of the issue registers are decoded before they are registered, so the
-  // correction of the next search starts from one-hot flops rather than from a bank compare.
-  bank_mask_t [COL_SLOTS-1:0]             col_bank_d;  // DRAM column to the bank
-  bank_mask_t [COL_SLOTS-1:0]             col_bank_q;
-  logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_d;  // DRAM column to the group
-  logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q;
-  bank_mask_t                             row_settle_d;  // ACT, PRE, REFPB, PREA or REFAB
-  bank_mask_t                             row_settle_q;
+  // ISSUE REGISTER DECODE AND BANK READINESS
+  logic                                      two_columns_ok;
+  bank_mask_t                                open_bank;
+  bank_mask_t                                act_ok;
+  bank_mask_t                                ref_ok;
+  bank_mask_t                                pre_ok;
+  logic       [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_rd_ok;
+  logic       [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_wr_ok;
+  bank_mask_t                                issue_hit_bank;  // column of the search direction
+  logic                                      any_open;
 
-  always_comb begin
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        col_bank_d[s][b] = col_issue_d[s].valid && !col_issue_d[s].fwd &&
-            col_issue_d[s].bank == bank_t'(b);
-      end
-      for (int g = 0; g < NUM_BG; g++) begin
-        col_group_d[s][g] = col_issue_d[s].valid && !col_issue_d[s].fwd &&
-            col_issue_d[s].bank[BANK_W-1:BA_W] == BG_W'(g);
-      end
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      row_settle_d[b] = row_issue_d.cmd == ROW_PREA || row_issue_d.cmd == ROW_REFAB ||
-          ((row_issue_d.cmd == ROW_ACT || row_issue_d.cmd == ROW_PRE ||
-            row_issue_d.cmd == ROW_REFPB) && row_issue_d.bank == bank_t'(b));
-    end
-  end
+  sbm_sched_issue_decode #(
+      .PC_ID(PC_ID)
+  ) u_issue_decode (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg                    (cfg),
+      .col_issue_d            (col_issue_d),
+      .row_issue_d            (row_issue_d),
+      .col_issue_q            (col_issue_q),
+      .row_issue_q            (row_issue_q),
+      .dir_write              (dir_write_q),
+      .timing_bank_ready      (timing_bank_ready),
+      .timing_faw_ok_after_act(timing_faw_ok_after_act),
+      .two_columns_ok         (two_columns_ok),
+      .open_bank              (open_bank),
+      .act_ok                 (act_ok),
+      .ref_ok                 (ref_ok),
+      .pre_ok                 (pre_ok),
+      .bank_rd_ok             (bank_rd_ok),
+      .bank_wr_ok             (bank_wr_ok),
+      .issue_hit_bank         (issue_hit_bank),
+      .sched_act_event        (sched_act_event),
+      .sched_hit_event        (sched_hit_event),
+      .sched_busy_phases      (sched_busy_phases)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      col_bank_q   <= '0;
-      col_group_q  <= '0;
-      row_settle_q <= '0;
-    end else begin
-      col_bank_q   <= col_bank_d;
-      col_group_q  <= col_group_d;
-      row_settle_q <= row_settle_d;
-    end
-  end
+  assign any_open = |open_bank;
 
   // ISSUE DECODE
-  logic       [COL_SLOTS-1:0] issue_read;  // read-queue entry, forwarded or not
-  logic       [COL_SLOTS-1:0] issue_write;
-  logic       [COL_SLOTS-1:0] issue_fwd;
-  logic       [COL_SLOTS-1:0] issue_dram;
-  logic                       issue_act;
-  logic                       issue_refpb;
-  logic                       issue_refab;
-  logic                       issue_activate;  // ACT or REFPB, both count for tRRD and tFAW
-  logic                       issue_any;
-  bank_mask_t                 issue_ap_bank;
-  bank_mask_t                 issue_hit_bank;  // column of the search direction
-  logic       [          1:0] issue_reads;
-  logic       [          1:0] issue_fwds;
+  logic [COL_SLOTS-1:0] issue_read;  // read-queue entry, forwarded or not
+  logic [COL_SLOTS-1:0] issue_write;
+  logic [COL_SLOTS-1:0] issue_fwd;
+  logic                 issue_refpb;
+  logic                 issue_refab;
+  logic                 issue_any;
+  logic [          1:0] issue_reads;
+  logic [          1:0] issue_fwds;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_issue_decode
     assign issue_read[s]  = col_issue_q[s].valid && !col_issue_q[s].write;
     assign issue_write[s] = col_issue_q[s].valid && col_issue_q[s].write;
     assign issue_fwd[s]   = issue_read[s] && col_issue_q[s].fwd;
-    assign issue_dram[s]  = col_issue_q[s].valid && !col_issue_q[s].fwd;
   end
 
-  assign issue_act      = row_issue_q.cmd == ROW_ACT;
-  assign issue_refpb    = row_issue_q.cmd == ROW_REFPB;
-  assign issue_refab    = row_issue_q.cmd == ROW_REFAB;
-  assign issue_activate = issue_act || issue_refpb;
-  assign issue_any      = row_issue_q.cmd != ROW_NOP || (|issue_read) || (|issue_write);
-  assign issue_reads    = count2(issue_read);
-  assign issue_fwds     = count2(issue_fwd);
-
-  always_comb begin
-    issue_ap_bank  = '0;
-    issue_hit_bank = '0;
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      issue_ap_bank = issue_ap_bank | (col_bank_q[s] & {NUM_BANKS{col_issue_q[s].ap}});
-      issue_hit_bank = issue_hit_bank |
-          (col_bank_q[s] & {NUM_BANKS{col_issue_q[s].write == dir_write_q}});
-    end
-  end
+  assign issue_refpb = row_issue_q.cmd == ROW_REFPB;
+  assign issue_refab = row_issue_q.cmd == ROW_REFAB;
+  assign issue_any   = row_issue_q.cmd != ROW_NOP || (|issue_read) || (|issue_write);
+  assign issue_reads = count2(issue_read);
+  assign issue_fwds  = count2(issue_fwd);
 
   // ENTRIES IN THE ISSUE REGISTERS
   // Their issued marks reach the views one cycle later, so they are left out by pointer.
@@ -186,129 +166,6 @@ module sbm_scheduler
       end
     end
   end
-
-  // TIMING FLAGS
-  // Commands of the issue registers and of this search are 2, 4 or 6 CK apart on the column slots
-  // (index 0, 1, 2) and 4 CK apart on the row slot. The timing registers only change while the
-  // DRAM is idle, so these compares are registered.
-  localparam int unsigned GAPS = 3;
-
-  typedef struct packed {
-    logic [GAPS-1:0] ccd_s;
-    logic [GAPS-1:0] ccd_l;
-    logic [GAPS-1:0] wtr_s;  // write to read, from the command
-    logic [GAPS-1:0] wtr_l;
-    logic [GAPS-1:0] rtw;
-    logic rrd_s;
-    logic rrd_l;
-    logic [COL_SLOTS-1:0] rtp;  // read in slot s to PRE in the next row slot
-    logic [COL_SLOTS-1:0] wr_pre;  // write in slot s to PRE in the next row slot
-    logic two_columns;  // tCCD_S between the two slots of one cycle
-  } gap_ok_t;
-
-  gap_ok_t gap_ok_d;
-  gap_ok_t gap_ok_q;
-
-  always_comb begin
-    logic [T_W+1:0] write_span;
-    write_span = (T_W + 2)'(cfg.timing.wl) + (T_W + 2)'(2);
-    for (int k = 0; k < GAPS; k++) begin
-      logic [T_W+1:0] gap;
-      gap               = (T_W + 2)'(2 + 2 * k);
-      gap_ok_d.ccd_s[k] = (T_W + 2)'(cfg.timing.ccd_s) <= gap;
-      gap_ok_d.ccd_l[k] = (T_W + 2)'(cfg.timing.ccd_l) <= gap;
-      gap_ok_d.wtr_s[k] = write_span + (T_W + 2)'(cfg.timing.wtr_s) <= gap;
-      gap_ok_d.wtr_l[k] = write_span + (T_W + 2)'(cfg.timing.wtr_l) <= gap;
-      gap_ok_d.rtw[k]   = (T_W + 2)'(cfg.timing.rtw) <= gap;
-    end
-    gap_ok_d.rrd_s = cfg.timing.rrd_s <= T_W'(4);
-    gap_ok_d.rrd_l = cfg.timing.rrd_l <= T_W'(4);
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      logic [T_W+1:0] gap;
-      gap                = (T_W + 2)'(4 + ROW_PHASE - 2 * s - PC_ID);
-      gap_ok_d.rtp[s]    = (T_W + 2)'(cfg.timing.rtp) <= gap;
-      gap_ok_d.wr_pre[s] = write_span + (T_W + 2)'(cfg.timing.wr) <= gap;
-    end
-    gap_ok_d.two_columns = cfg.timing.ccd_s <= T_W'(2);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_ok_q <= '0;
-    end else begin
-      gap_ok_q <= gap_ok_d;
-    end
-  end
-
-  // COLUMN READINESS PER BANK GROUP
-  // The columns of the issue registers constrain this search's columns by tCCD, tWTR and tRTW.
-  logic [NUM_BG-1:0][COL_SLOTS-1:0] group_rd_ok;
-  logic [NUM_BG-1:0][COL_SLOTS-1:0] group_wr_ok;
-
-  always_comb begin
-    for (int g = 0; g < NUM_BG; g++) begin
-      for (int s = 0; s < COL_SLOTS; s++) begin
-        group_rd_ok[g][s] = 1'b1;
-        group_wr_ok[g][s] = 1'b1;
-        for (int p = 0; p < COL_SLOTS; p++) begin
-          logic [1:0] k;
-          logic same;
-          logic ccd;
-          k    = 2'(s - p + 1);
-          same = col_group_q[p][g];
-          ccd  = same ? gap_ok_q.ccd_l[k] : gap_ok_q.ccd_s[k];
-          if (issue_dram[p]) begin
-            if (!ccd) begin
-              group_rd_ok[g][s] = 1'b0;
-              group_wr_ok[g][s] = 1'b0;
-            end
-            if (col_issue_q[p].write && !(same ? gap_ok_q.wtr_l[k] : gap_ok_q.wtr_s[k])) begin
-              group_rd_ok[g][s] = 1'b0;
-            end
-            if (!col_issue_q[p].write && !gap_ok_q.rtw[k]) group_wr_ok[g][s] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // BANK READINESS AFTER THE ISSUE REGISTERS
-  // A bank given ACT, PRE, REFPB or a column with auto-precharge takes nothing in this search,
-  // and PREA or REFAB closes every bank.
-  logic       [NUM_BG-1:0] group_act_ok;
-  bank_mask_t              bank_settling;
-  bank_mask_t              open_bank;
-  bank_mask_t              act_ok;
-  bank_mask_t              ref_ok;
-  bank_mask_t              pre_ok;
-  logic                    any_open;
-
-  for (genvar g = 0; g < NUM_BG; g++) begin : g_group_act
-    logic same;
-    assign same = row_issue_q.bank[BANK_W-1:BA_W] == BG_W'(g);
-    assign group_act_ok[g] = !issue_activate ||
-        (timing_faw_ok_after_act && (same ? gap_ok_q.rrd_l : gap_ok_q.rrd_s));
-  end
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic col_pre_gap;
-      bank_settling[b] = row_settle_q[b] || issue_ap_bank[b];
-      open_bank[b] = timing_bank_ready[b].open;
-      col_pre_gap = 1'b1;
-      for (int s = 0; s < COL_SLOTS; s++) begin
-        if (col_bank_q[s][b]) begin
-          if (!(col_issue_q[s].write ? gap_ok_q.wr_pre[s] : gap_ok_q.rtp[s])) col_pre_gap = 1'b0;
-        end
-      end
-      act_ok[b] = timing_bank_ready[b].act_ok && !bank_settling[b] && group_act_ok[b/BANKS_PER_BG];
-      ref_ok[b] = timing_bank_ready[b].ref_ok && !bank_settling[b] && group_act_ok[b/BANKS_PER_BG];
-      pre_ok[b] = timing_bank_ready[b].open && timing_bank_ready[b].pre_ok && !bank_settling[b] &&
-          col_pre_gap;
-    end
-  end
-
-  assign any_open = |open_bank;
 
   // CREDITS
   // Each counter already holds what the issue registers of the previous cycles took, and the
@@ -393,17 +250,6 @@ module sbm_scheduler
     assign ref_col_block[b] = ref_bank_pending && refresh_req.bank_mask[b] &&
         (open_bank[b] ? pre_ok[b] : ref_ok[b]);
   end
-
-  logic [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_rd_ok;
-  logic [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_wr_ok;
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_ok
-    assign bank_rd_ok[b] = timing_bank_ready[b].rd_ok & group_rd_ok[b/BANKS_PER_BG] &
-        {COL_SLOTS{!bank_settling[b]}};
-    assign bank_wr_ok[b] = timing_bank_ready[b].wr_ok & group_wr_ok[b/BANKS_PER_BG] &
-        {COL_SLOTS{!bank_settling[b]}};
-  end
-
   // COMPLETIONS
   // A write that leaves without a DRAM write takes column slot 1 with no command, in a batch of
   // either direction, and the column search leaves that slot free in its cycle.
@@ -492,7 +338,7 @@ module sbm_scheduler
       .DEPTH(DEPTH)
   ) u_col_pick (
       .dir_write          (dir_write_q),
-      .two_columns_ok     (gap_ok_q.two_columns),
+      .two_columns_ok     (two_columns_ok),
       .rq_view            (rq_view),
       .wq_view            (wq_view),
       .rq_taken           (rq_taken),
@@ -690,64 +536,5 @@ module sbm_scheduler
       closed_history_q <= {closed_history_q[0], timing_all_closed};
     end
   end
-
-  // EVENTS
-  // The event decode has its own copy of the issue registers, loaded from the same search, so
-  // that it adds no load to the issue registers, which start the next search. The events still
-  // leave in the cycle of the issue registers, one cycle ahead of their commands on the DFI. The
-  // copy holds the bank of each slot decoded alone, because a decode that also took the slot's
-  // valid bits ended later than every other register of the search.
-  bank_mask_t                 event_act_d;
-  bank_mask_t                 event_act_q;  // ACT of the row issue register
-  bank_mask_t [COL_SLOTS-1:0] event_bank_d;
-  bank_mask_t [COL_SLOTS-1:0] event_bank_q;  // bank of each column slot, valid or not
-  logic       [COL_SLOTS-1:0] event_dram_d;
-  logic       [COL_SLOTS-1:0] event_dram_q;  // DRAM column in each slot
-  bank_mask_t                 event_column;
-  bank_mask_t                 served_q;  // the open page has had a column
-  bank_mask_t                 served_d;
-
-  always_comb begin
-    event_act_d  = '0;
-    event_bank_d = '0;
-    if (row_issue_d.cmd == ROW_ACT) event_act_d[row_issue_d.bank] = 1'b1;
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      event_bank_d[s][col_issue_d[s].bank] = 1'b1;
-      event_dram_d[s] = col_issue_d[s].valid && !col_issue_d[s].fwd;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_act_q  <= '0;
-      event_bank_q <= {COL_SLOTS{bank_mask_t'(1)}};  // bank 0, as in the issue registers
-      event_dram_q <= '0;
-    end else begin
-      event_act_q  <= event_act_d;
-      event_bank_q <= event_bank_d;
-      event_dram_q <= event_dram_d;
-    end
-  end
-
-  always_comb begin
-    event_column = '0;
-    for (int s = 0; s < COL_SLOTS; s++) begin
-      event_column = event_column | (event_bank_q[s] & {NUM_BANKS{event_dram_q[s]}});
-    end
-  end
-
-  assign served_d = (served_q & ~event_act_q) | event_column;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      served_q <= '0;
-    end else begin
-      served_q <= served_d;
-    end
-  end
-
-  assign sched_act_event   = event_act_q;
-  assign sched_hit_event   = event_column & served_q;
-  assign sched_busy_phases = {1'b0, &event_dram_q, ^event_dram_q} << 1;
 
 endmodule

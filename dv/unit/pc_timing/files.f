@@ -9,6 +9,7 @@ rtl/sbm_refresh.sv
 rtl/sbm_sched_batch.sv
 rtl/sbm_sched_col_pick.sv
 rtl/sbm_sched_issue_pipe.sv
+rtl/sbm_sched_issue_decode.sv
 rtl/sbm_scheduler.sv
 rtl/sbm_regfile_2w2r.sv
 rtl/sbm_rmw_buffer.sv
