@@ -10,41 +10,42 @@ Units
 Every unit runs on ``clk``. The reset input is synchronized once in ``sbm_rst_sync`` and drives the
 asynchronous reset of every control flop.
 
-========================  =========  ==============================================================
-Unit                      Instances  Owns
-========================  =========  ==============================================================
-``sbm_axi_port``          4          AXI channels, write burst split, strobes, B order
-``sbm_axi_port_split``    4          AR buffer, two-beat read split, beat buffers, slot order
-``sbm_axi_port_read``     4          Return slot reservation, per-ID R order
-``sbm_addr_map``          12         Bit-select decode and XOR bank hash, per port one for writes
-                                     and one per pseudo-channel for reads
-``sbm_port_arb``          4          Two grants per cycle into one queue, credits, QoS and urgency
-``sbm_pc``                2          One pseudo-channel: queues, policy, timing, scheduler, refresh
-``sbm_read_queue``        2          Read CAM, payload, RAW wait and forward flags
-``sbm_write_queue``       2          Write CAM, payload, write data buffer, RAW lookup
-``sbm_reorder_cam``       4          Self-compacting age-ordered CAM inside each queue
-``sbm_page_policy``       2          Hit updates, page match, auto-precharge, bypass counts
-``sbm_bank_timing``       2          Bank state and every inter-command constraint
-``sbm_scheduler``         2          Row pick, issue registers and their correction
-``sbm_sched_batch``       2          Batch direction and ends, RAW waits
-``sbm_sched_col_pick``    2          Column search, 16 (bank group, port) searches and two picks
-``sbm_sched_issue_pipe``  2          Command delay, read issue and write-data pipeline
-``sbm_refresh``           2          Per-bank and all-bank refresh, debt, pull-in
-``sbm_read_return``       1          Read data assembly and the return buffers
-``sbm_read_return_pc``    2          Tag, forward and beat FIFOs of one pseudo-channel
-``sbm_rmw_buffer``        2          Old data of RMW writes, byte merge and poison
-``sbm_scrub``             2          Patrol scrub pacing and address walk
-``sbm_init_power``        1          Init table, power-down, self-refresh
-``sbm_regs``              1          APB4 registers
-``sbm_counters``          1          Event and cycle counters behind the registers
-``sbm_ecc_regs``          1          ECC control, status, log, injection and interrupt
-``sbm_ecc_wrdata``        2          Check bits on the mask lanes of a pseudo-channel's write data
-``sbm_ecc_encode``        32         Check bits of one 64-bit word (16 inside the decoders)
-``sbm_ecc_decode``        16         Syndrome, correction and detection of one word
-``sbm_dfi_mux``           1          Places both pseudo-channels on the four DFI phases
-``sbm_ram_1r1w``          many       RAM wrapper, flops or register-file macros
-``sbm_regfile_2w2r``      4          Register-file wrapper of flops, two write and two read ports
-========================  =========  ==============================================================
+==========================  =========  ==============================================================
+Unit                        Instances  Owns
+==========================  =========  ==============================================================
+``sbm_axi_port``            4          AXI channels, write burst split, strobes, B order
+``sbm_axi_port_split``      4          AR buffer, two-beat read split, beat buffers, slot order
+``sbm_axi_port_read``       4          Return slot reservation, per-ID R order
+``sbm_addr_map``            12         Bit-select decode and XOR bank hash, per port one for writes
+                                       and one per pseudo-channel for reads
+``sbm_port_arb``            4          Two grants per cycle into one queue, credits, QoS and urgency
+``sbm_pc``                  2          One pseudo-channel: queues, policy, timing, scheduler, refresh
+``sbm_read_queue``          2          Read CAM, payload, RAW wait and forward flags
+``sbm_write_queue``         2          Write CAM, payload, write data buffer, RAW lookup
+``sbm_reorder_cam``         4          Self-compacting age-ordered CAM inside each queue
+``sbm_page_policy``         2          Hit updates, page match, auto-precharge, bypass counts
+``sbm_bank_timing``         2          Bank state and every inter-command constraint
+``sbm_scheduler``           2          Row pick, refresh and close commands, issue registers
+``sbm_sched_batch``         2          Batch direction and ends, RAW waits
+``sbm_sched_col_pick``      2          Column search, 16 (bank group, port) searches and two picks
+``sbm_sched_issue_pipe``    2          Command delay, read issue and write-data pipeline
+``sbm_sched_issue_decode``  2          Decoded issue registers, bank readiness, counter events
+``sbm_refresh``             2          Per-bank and all-bank refresh, debt, pull-in
+``sbm_read_return``         1          Read data assembly and the return buffers
+``sbm_read_return_pc``      2          Tag, forward and beat FIFOs of one pseudo-channel
+``sbm_rmw_buffer``          2          Old data of RMW writes, byte merge and poison
+``sbm_scrub``               2          Patrol scrub pacing and address walk
+``sbm_init_power``          1          Init table, power-down, self-refresh
+``sbm_regs``                1          APB4 registers
+``sbm_counters``            1          Event and cycle counters behind the registers
+``sbm_ecc_regs``            1          ECC control, status, log, injection and interrupt
+``sbm_ecc_wrdata``          2          Check bits on the mask lanes of a pseudo-channel's write data
+``sbm_ecc_encode``          32         Check bits of one 64-bit word (16 inside the decoders)
+``sbm_ecc_decode``          16         Syndrome, correction and detection of one word
+``sbm_dfi_mux``             1          Places both pseudo-channels on the four DFI phases
+``sbm_ram_1r1w``            many       RAM wrapper, flops or register-file macros
+``sbm_regfile_2w2r``        4          Register-file wrapper of flops, two write and two read ports
+==========================  =========  ==============================================================
 
 Data flow
 ---------
@@ -284,6 +285,14 @@ Batching sits in ``sbm_sched_batch``. It holds the direction, the batch kind and
 unissued write count and the write tags that reads wait on. It forms the batch end for zero, one
 and two picks of the current search from registered state, and the pick count of the column
 search selects one of them at the end of the cycle.
+
+The correction for the banks sits in ``sbm_sched_issue_decode``. The bank and bank group of each
+column pick, and the banks that the row pick settles, are decoded from the search and registered
+beside the issue registers, so the correction starts from one-hot flops. The unit also registers
+the timing flags and forms the column, ACT, refresh and PRE readiness of every bank for the next
+search. The counter events (activates, page hits and busy data phases) come from a second decoded
+copy of the picks, which keeps that load off the issue registers. The scheduler keeps the pointer
+and credit corrections, the refresh and close commands and the row search.
 
 Command path
 ~~~~~~~~~~~~
