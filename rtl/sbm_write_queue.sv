@@ -46,7 +46,6 @@ module sbm_write_queue
   localparam int unsigned RAW_PORT = COL_SLOTS;  // host read lanes
   localparam int unsigned RMW_PORT = COL_SLOTS + INSERT_LANES;  // RMW lookups of the write lanes
   localparam int unsigned READ_PORTS = COL_SLOTS + 2 * INSERT_LANES;
-  localparam int unsigned RMW_INFO_W = 2 + RMW_IDX_W;  // {rmw, scrub, entry}
 
   q_view_t [       DEPTH-1:0]            cam_view;
   logic    [       DEPTH-1:0]            cam_issued;
@@ -109,8 +108,8 @@ module sbm_write_queue
   // A write is stale once a younger write to its block is queued. With writes of one block
   // issuing in queue order, the only unissued, non-stale match is the youngest one, so the RAW
   // lookup needs no priority search.
-  logic [       DEPTH-1:0] stale_set;
-  logic [INSERT_LANES-1:0] lane_stale;
+  logic [       DEPTH-1:0]            stale_set;
+  logic [INSERT_LANES-1:0]            lane_stale;
   logic [INSERT_LANES-1:0][DEPTH-1:0] lane_block_match;  // queued entries of the lane's block
 
   always_comb begin
@@ -137,9 +136,9 @@ module sbm_write_queue
     logic [IDX_W-1:0] ptr;
   } block_find_t;
 
-  function automatic block_find_t find_block(
-      input logic [DEPTH-1:0] candidate, input logic [DEPTH-1:0][AUX_W-1:0] aux,
-      input logic [DEPTH-1:0][IDX_W-1:0] ptr);
+  function automatic block_find_t find_block(input logic [DEPTH-1:0] candidate,
+                                             input logic [DEPTH-1:0][AUX_W-1:0] aux,
+                                             input logic [DEPTH-1:0][IDX_W-1:0] ptr);
     block_find_t found;
     found = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -180,89 +179,20 @@ module sbm_write_queue
     assign lane_aux[l]   = &wr_insert[l].strb;
   end
 
-  // RMW CLASSES
-  // With ECC on, a partial write and a scrub hold an RMW entry and owe an RMW read, and a write
-  // with no strobes leaves without a DRAM write. Every class waits for the older writes to its block.
-  logic [INSERT_LANES-1:0] lane_rmw;
-  logic [INSERT_LANES-1:0] lane_done;
-
-  for (genvar l = 0; l < INSERT_LANES; l++) begin : g_class
-    logic no_strobes;
-    assign no_strobes = wr_insert[l].strb == '0;
-    assign lane_rmw[l]  = ecc_enable && wr_insert[l].valid && !lane_aux[l] &&
-        (wr_insert[l].scrub || !no_strobes);
-    assign lane_done[l] = ecc_enable && (wr_insert[l].scrub || no_strobes);
-  end
-
-  // RMW ENTRY FREE LIST
-  // Lane 0 takes the lowest free entry and lane 1 the highest. The arbiter grants two RMW
-  // writes only with two credits, so the two differ.
-  logic [RMW_ENTRIES-1:0] rmw_free_q;
-  logic [RMW_ENTRIES-1:0] rmw_freed;
-  logic [INSERT_LANES-1:0][RMW_ENTRIES-1:0] rmw_alloc_onehot;
-  logic [INSERT_LANES-1:0][RMW_IDX_W-1:0] lane_rmw_entry;
-
-  always_comb begin
-    rmw_alloc_onehot[0] = rmw_free_q & ~(rmw_free_q << 1) & ~(rmw_free_q << 2);
-    for (int unsigned step = 3; step < RMW_ENTRIES; step++) begin
-      rmw_alloc_onehot[0] = rmw_alloc_onehot[0] & ~(rmw_free_q << step);
-    end
-    rmw_alloc_onehot[1] = rmw_free_q & ~(rmw_free_q >> 1) & ~(rmw_free_q >> 2);
-    for (int unsigned step = 3; step < RMW_ENTRIES; step++) begin
-      rmw_alloc_onehot[1] = rmw_alloc_onehot[1] & ~(rmw_free_q >> step);
-    end
-    for (int unsigned l = 0; l < INSERT_LANES; l++) begin
-      lane_rmw_entry[l] = '0;
-      for (int unsigned e = 0; e < RMW_ENTRIES; e++) begin
-        if (rmw_alloc_onehot[l][e]) lane_rmw_entry[l] = lane_rmw_entry[l] | RMW_IDX_W'(e);
-      end
-    end
-    rmw_freed = '0;
-    for (int unsigned k = 0; k < COL_SLOTS; k++) begin
-      if (sched_rmw_free[k]) rmw_freed[sched_rmw_free_entry[k]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rmw_free_q <= '1;
-    end else begin
-      rmw_free_q <= (rmw_free_q & ~({RMW_ENTRIES{lane_rmw[0]}} & rmw_alloc_onehot[0])
-                     & ~({RMW_ENTRIES{lane_rmw[1]}} & rmw_alloc_onehot[1])) | rmw_freed;
-    end
-  end
-
-  assign wq_rmw_credit = {1'b0, sched_rmw_free[0]} + {1'b0, sched_rmw_free[1]};
-  assign wq_rmw_lanes  = {1'b0, lane_rmw[0]} + {1'b0, lane_rmw[1]};
-
-  // OLDER-WRITE LOOKUP OF THE WRITE LANES
-  // The youngest unissued write to the block of an inserting write, the lane 0 write of the
-  // cycle included for lane 1, is its WAW wait and the source of its RMW read.
-  raw_resp_t [INSERT_LANES-1:0] older_resp;
-  logic [INSERT_LANES-1:0] older_from_lane0;
-  logic [INSERT_LANES-1:0][IDX_W-1:0] older_ptr;
-  logic [INSERT_LANES-1:0] older_read;
+  // OLDER-WRITE SEARCH
+  // The write lanes take the same youngest-match reduction as the RAW lookup, over their own
+  // block compares.
+  logic [INSERT_LANES-1:0]            queue_match;
+  logic [INSERT_LANES-1:0]            queue_full;
+  logic [INSERT_LANES-1:0][IDX_W-1:0] queue_ptr;
 
   always_comb begin
     for (int unsigned l = 0; l < INSERT_LANES; l++) begin
       block_find_t found;
       found = find_block(lane_block_match[l] & ~cam_issued & ~cam_stale, cam_aux, cam_ptr);
-      older_resp[l] = '0;
-      older_resp[l].match = found.match;
-      older_resp[l].full = found.full;
-      older_ptr[l] = found.ptr;
-      older_from_lane0[l] = 1'b0;
-    end
-    if (wr_insert[0].valid && lane_stale[0]) begin
-      older_from_lane0[1] = 1'b1;
-      older_resp[1].match = 1'b1;
-      older_resp[1].full  = lane_aux[0];
-      older_ptr[1]        = cam_push_ptr[0];
-    end
-    for (int unsigned l = 0; l < INSERT_LANES; l++) begin
-      older_resp[l].tag = QIDX_W'(older_ptr[l]);
-      older_read[l] = lane_rmw[l] && older_resp[l].match && older_resp[l].full
-          && !older_from_lane0[l];
+      queue_match[l] = found.match;
+      queue_full[l] = found.full;
+      queue_ptr[l] = found.ptr;
     end
   end
 
@@ -279,16 +209,14 @@ module sbm_write_queue
   // CAM
   // Releases of the WAW wait use the issue registers directly, so a write inserted in the cycle
   // its older write is in them is released in that cycle.
+  logic [INSERT_LANES-1:0]                lane_rmw;
+  logic [INSERT_LANES-1:0]                lane_done;
+  logic [INSERT_LANES-1:0][RMW_IDX_W-1:0] lane_rmw_entry;
   logic [INSERT_LANES-1:0]                lane_wait;
   logic [INSERT_LANES-1:0][   QIDX_W-1:0] lane_wait_tag;
   logic [   COL_SLOTS-1:0]                fill_valid;
   logic [   COL_SLOTS-1:0][RMW_IDX_W-1:0] fill_entry;
   logic [   COL_SLOTS-1:0]                fill_corrected;
-
-  for (genvar l = 0; l < INSERT_LANES; l++) begin : g_waw
-    assign lane_wait[l]     = ecc_enable && older_resp[l].match;
-    assign lane_wait_tag[l] = older_resp[l].tag;
-  end
 
   for (genvar k = 0; k < COL_SLOTS; k++) begin : g_fill
     assign fill_valid[k]     = rr_rmw_fill[k].valid;
@@ -373,10 +301,12 @@ module sbm_write_queue
   // The payload is the write-buffer slot, whose lowest bit is the insert lane. That bit is kept
   // per pointer in flops and also tells which lane's copy holds the rest, because the RAM wrapper
   // has one write port. Each read port has its own pair of copies.
-  logic [     DEPTH-1:0]            slot_parity_q;
-  logic [READ_PORTS-1:0]            read_en;
-  logic [READ_PORTS-1:0][IDX_W-1:0] read_ptr;
-  logic [READ_PORTS-1:0]            read_parity_sel_q;
+  logic [       DEPTH-1:0]            slot_parity_q;
+  logic [  READ_PORTS-1:0]            read_en;
+  logic [  READ_PORTS-1:0][IDX_W-1:0] read_ptr;
+  logic [  READ_PORTS-1:0]            read_parity_sel_q;
+  logic [INSERT_LANES-1:0]            older_read;
+  logic [INSERT_LANES-1:0][IDX_W-1:0] older_ptr;
 
   for (genvar k = 0; k < COL_SLOTS; k++) begin : g_issue_port
     assign read_en[k]  = issue_write[k];
@@ -425,116 +355,48 @@ module sbm_write_queue
     assign read_slot[r] = {copy_data[read_parity_sel_q[r]], read_parity_sel_q[r]};
   end
 
-  // RMW FIELDS OF THE ISSUE SLOTS
-  logic [COL_SLOTS-1:0][RMW_INFO_W-1:0] issue_rmw_info;
+  // RMW ENTRIES, WAW WAITS AND RMW READS
+  logic     [   COL_SLOTS-1:0]                issue_rmw;
+  logic     [   COL_SLOTS-1:0]                issue_scrub;
+  logic     [   COL_SLOTS-1:0][RMW_IDX_W-1:0] issue_rmw_entry;
+  fwd_pin_t [INSERT_LANES-1:0]                rmw_pin;
 
-  for (genvar k = 0; k < COL_SLOTS; k++) begin : g_rmw_port
-    logic [INSERT_LANES-1:0][RMW_INFO_W-1:0] copy_data;
-
-    for (genvar l = 0; l < INSERT_LANES; l++) begin : g_copy
-      sbm_ram_1r1w #(
-          .DEPTH(DEPTH),
-          .WIDTH(RMW_INFO_W)
-      ) u_rmw_info (
-          .clk    (clk),
-          .wr_en  (wr_insert[l].valid),
-          .wr_addr(cam_push_ptr[l]),
-          .wr_data({lane_rmw[l], wr_insert[l].scrub, lane_rmw_entry[l]}),
-          .rd_en  (read_en[k]),
-          .rd_addr(read_ptr[k]),
-          .rd_data(copy_data[l])
-      );
-    end
-
-    assign issue_rmw_info[k] = copy_data[read_parity_sel_q[k]];
-  end
-
-  // RMW READS OF THE WRITE LANES
-  // They enter the read queue in the next cycle, packed from lane 0, with this cycle's lookup. A
-  // forward source comes from the payload read one cycle later, or from this cycle's lane 0.
-  rmw_insert_t [INSERT_LANES-1:0] rmw_insert_d;
-  rmw_insert_t [INSERT_LANES-1:0] rmw_insert_q;
-  logic [INSERT_LANES-1:0] rmw_src_d;  // write lane of each RMW read
-  logic [INSERT_LANES-1:0] rmw_src_q;
-  logic [INSERT_LANES-1:0] rmw_lane0_slot_q;  // source is the lane 0 write of its cycle
-  logic [INSERT_LANES-1:0] rmw_lane0_slot_qq;
-  logic [WBUF_SLOT_W-1:0] lane0_slot_q;
-  logic [WBUF_SLOT_W-1:0] lane0_slot_qq;
-  logic [INSERT_LANES-1:0][WBUF_SLOT_W-1:0] rmw_slot_q;
-
-  always_comb begin
-    rmw_insert_d = '0;
-    rmw_src_d    = '0;
-    for (int unsigned m = 0; m < INSERT_LANES; m++) begin
-      int unsigned l;
-      l = (m == 0 && !lane_rmw[0]) ? 1 : m;
-      rmw_src_d[m] = 1'(l);
-      rmw_insert_d[m] = '{
-          valid: lane_rmw[l] && (m == 0 || lane_rmw[0]),
-          scrub: wr_insert[l].scrub,
-          entry: lane_rmw_entry[l],
-          port: wr_insert[l].port,
-          bank: wr_insert[l].bank,
-          row: wr_insert[l].row,
-          col: wr_insert[l].col,
-          raw: '{
-              match: older_resp[l].match,
-              full: older_resp[l].full,
-              tag: older_resp[l].tag,
-              wbuf_slot: '0
-          }
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rmw_insert_q      <= '0;
-      rmw_src_q         <= '0;
-      rmw_lane0_slot_q  <= '0;
-      rmw_lane0_slot_qq <= '0;
-      lane0_slot_q      <= '0;
-      lane0_slot_qq     <= '0;
-      rmw_slot_q        <= '0;
-    end else begin
-      rmw_insert_q      <= rmw_insert_d;
-      rmw_src_q         <= rmw_src_d;
-      rmw_lane0_slot_qq <= rmw_lane0_slot_q;
-      lane0_slot_qq     <= lane0_slot_q;
-      for (int unsigned m = 0; m < INSERT_LANES; m++) begin
-        rmw_lane0_slot_q[m] <= older_from_lane0[rmw_src_d[m]];
-        rmw_slot_q[m]       <= WBUF_SLOT_W'(read_slot[RMW_PORT+32'(rmw_src_q[m])]);
-      end
-      if (wr_insert[0].valid) lane0_slot_q <= WBUF_SLOT_W'(lane_slot[0]);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned m = 0; m < INSERT_LANES; m++) begin
-      wq_rmw_insert[m] = rmw_insert_q[m];
-      wq_rmw_insert[m].raw.wbuf_slot = rmw_lane0_slot_qq[m] ? lane0_slot_qq : rmw_slot_q[m];
-    end
-  end
-
-  // A forwarding RMW read pins its source slot here, one cycle after its lookup as a host read
-  // does, because its source may issue in the lookup cycle and send its data in the next. The
-  // read queue raises no pin for it.
-  fwd_pin_t [INSERT_LANES-1:0] rmw_pin;
-
-  for (genvar m = 0; m < INSERT_LANES; m++) begin : g_rmw_pin
-    assign rmw_pin[m] = '{
-            valid: rmw_insert_q[m].valid && rmw_insert_q[m].raw.match && rmw_insert_q[m].raw.full,
-            slot:
-            rmw_lane0_slot_q[m]
-            ?
-            lane0_slot_q
-            :
-            WBUF_SLOT_W
-            '(
-            read_slot[RMW_PORT+32'(rmw_src_q[m])]
-            )
-        };
-  end
+  sbm_write_queue_rmw #(
+      .DEPTH(DEPTH),
+      .SLOTS(SLOTS)
+  ) u_rmw (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ecc_enable          (ecc_enable),
+      .wr_insert           (wr_insert),
+      .lane_full           (lane_aux),
+      .lanes_same_block    (lane_stale[0]),
+      .cam_push_ptr        (cam_push_ptr),
+      .lane0_slot          (lane_slot[0]),
+      .queue_match         (queue_match),
+      .queue_full          (queue_full),
+      .queue_ptr           (queue_ptr),
+      .older_slot          (read_slot[RMW_PORT+:INSERT_LANES]),
+      .issue_write         (issue_write),
+      .issue_ptr           (read_ptr[COL_SLOTS-1:0]),
+      .issue_lane          (read_parity_sel_q[COL_SLOTS-1:0]),
+      .sched_rmw_free      (sched_rmw_free),
+      .sched_rmw_free_entry(sched_rmw_free_entry),
+      .lane_rmw            (lane_rmw),
+      .lane_done           (lane_done),
+      .lane_rmw_entry      (lane_rmw_entry),
+      .lane_wait           (lane_wait),
+      .lane_wait_tag       (lane_wait_tag),
+      .older_read          (older_read),
+      .older_ptr           (older_ptr),
+      .issue_rmw           (issue_rmw),
+      .issue_scrub         (issue_scrub),
+      .issue_rmw_entry     (issue_rmw_entry),
+      .rmw_pin             (rmw_pin),
+      .wq_rmw_insert       (wq_rmw_insert),
+      .wq_rmw_lanes        (wq_rmw_lanes),
+      .wq_rmw_credit       (wq_rmw_credit)
+  );
 
   // ISSUE
   logic [COL_SLOTS-1:0]             issue_valid_q;
@@ -566,9 +428,9 @@ module sbm_write_queue
             col: issue_col_q[k],
             slot: '0,
             wbuf_slot: WBUF_SLOT_W'(read_slot[k]),
-            rmw: issue_rmw_info[k][RMW_INFO_W-1],
-            scrub: issue_rmw_info[k][RMW_IDX_W],
-            rmw_entry: issue_rmw_info[k][RMW_IDX_W-1:0]
+            rmw: issue_rmw[k],
+            scrub: issue_scrub[k],
+            rmw_entry: issue_rmw_entry[k]
         };
   end
 

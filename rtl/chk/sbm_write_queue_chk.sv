@@ -479,7 +479,7 @@ bind sbm_write_queue sbm_write_queue_chk #(
     .wq_wbuf_odd_credit  (wq_wbuf_odd_credit),
     .lane_rmw            (lane_rmw),
     .lane_rmw_entry      (lane_rmw_entry),
-    .rmw_free_q          (rmw_free_q),
+    .rmw_free_q          (u_rmw.rmw_free_q),
     .rr_rmw_fill         (rr_rmw_fill),
     .sched_rmw_free      (sched_rmw_free),
     .sched_rmw_free_entry(sched_rmw_free_entry),

@@ -2,6 +2,7 @@ rtl/sbm_pkg.sv
 rtl/sbm_ram_1r1w.sv
 rtl/sbm_reorder_cam.sv
 rtl/sbm_read_queue.sv
+rtl/sbm_write_queue_rmw.sv
 rtl/sbm_write_queue.sv
 rtl/sbm_page_policy.sv
 rtl/sbm_bank_timing.sv
