@@ -22,6 +22,7 @@ Unit                      Instances  Owns
 ``sbm_pc``                2          One pseudo-channel: queues, policy, timing, scheduler, refresh
 ``sbm_read_queue``        2          Read CAM, payload, RAW wait and forward flags
 ``sbm_write_queue``       2          Write CAM, payload, write data buffer, RAW lookup
+``sbm_write_queue_rmw``   2          RMW entry free list, WAW waits, RMW reads and issue fields
 ``sbm_reorder_cam``       4          Self-compacting age-ordered CAM inside each queue
 ``sbm_page_policy``       2          Hit updates, page match, auto-precharge, bypass counts
 ``sbm_bank_timing``       2          Bank state and every inter-command constraint
@@ -609,16 +610,21 @@ bits of the view, so the search still reads flops only.
 
 The same lookup over the stale marks that serves host reads finds the WAW wait and the source of
 the RMW read, keyed by the write lane's own block. Because writes of one block leave in queue order,
-the unissued write without a stale mark is the youngest one.
+the unissued write without a stale mark is the youngest one. The search stays beside the CAM in
+``sbm_write_queue``, and ``sbm_write_queue_rmw`` takes its result per write lane. There the lane 0
+write of the cycle is put in for lane 1, and the WAW wait, the RMW read and its payload read are
+decided.
 
 RMW entries and reads
 ~~~~~~~~~~~~~~~~~~~~~
 
-The write queue keeps the free list of the 8 RMW entries. Lane 0 takes the lowest free entry and
-lane 1 the highest. An entry is freed when its write's data leave the write-data line, or when a
-completion passes through the line, and the queue hands the credit back in the same cycle. The
-write arbiter keeps the matching credit count. A port asks with ``req_rmw`` for a partial write,
-and two such writes are granted together only with two credits.
+The write queue keeps the free list of the 8 RMW entries in ``sbm_write_queue_rmw``, together
+with the RMW fields that each issue slot reads by pointer and the registers of the RMW reads.
+Lane 0 takes the lowest free entry and lane 1 the highest. An entry is freed when its write's
+data leave the write-data line, or when a completion passes through the line, and the queue hands
+the credit back in the same cycle. The write arbiter keeps the matching credit count. A port asks
+with ``req_rmw`` for a partial write, and two such writes are granted together only with two
+credits.
 
 The RMW read of a write inserted in cycle t enters the read queue in cycle t+1, on the first read
 lanes, with the lookup result of cycle t registered. The read arbiter learns in cycle t how many

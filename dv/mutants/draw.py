@@ -33,6 +33,7 @@ FILE_TESTS = {
     "rtl/sbm_reorder_cam.sv": "unit/reorder_cam",
     "rtl/sbm_read_queue.sv": "unit/queues",
     "rtl/sbm_write_queue.sv": "unit/queues",
+    "rtl/sbm_write_queue_rmw.sv": "unit/rmw_queues",
     "rtl/sbm_ram_1r1w.sv": "unit/queues",
     "rtl/sbm_page_policy.sv": "unit/page_policy",
     "rtl/sbm_scheduler.sv": "unit/pc",
