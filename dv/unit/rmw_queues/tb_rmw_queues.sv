@@ -111,6 +111,7 @@ module tb_rmw_queues;
     bit    corrected;     // a scrub whose old data held a CE
     int    entry;         // RMW entry, learned from its RMW read
     int    read_id;       // its RMW read
+    int    slot;          // write-buffer slot, learned at issue
     bit    gone;
   } write_t;
 
@@ -125,6 +126,7 @@ module tb_rmw_queues;
     int ptr;
     int pick_cycle;
     int ready_seen;    // first cycle seen ready in the view
+    int slot;          // write-buffer slot it forwards from, learned at issue
     bit gone;
   } read_t;
 
@@ -224,9 +226,14 @@ module tb_rmw_queues;
   endfunction
 
   // STIMULUS
+  // An idle insert lane keeps the fields of its last access, as the arbiter's lane registers do,
+  // and only its valid and scrub bits are low.
   task automatic clear_inputs();
-    rd_insert            = '0;
-    wr_insert            = '0;
+    foreach (rd_insert[l]) rd_insert[l].valid = 1'b0;
+    foreach (wr_insert[l]) begin
+      wr_insert[l].valid = 1'b0;
+      wr_insert[l].scrub = 1'b0;
+    end
     col_issue            = '0;
     sched_wbuf_read      = '0;
     policy_hit_update    = '0;
@@ -256,6 +263,7 @@ module tb_rmw_queues;
         corrected: 0,
         entry: NONE,
         read_id: NONE,
+        slot: NONE,
         gone: 0
     };
     writes.push_back(rec);
@@ -298,6 +306,7 @@ module tb_rmw_queues;
         ptr: NONE,
         pick_cycle: NONE,
         ready_seen: NONE,
+        slot: NONE,
         gone: 0
     };
     reads.push_back(rec);
@@ -533,6 +542,7 @@ module tb_rmw_queues;
             ptr: NONE,
             pick_cycle: NONE,
             ready_seen: NONE,
+            slot: NONE,
             gone: 0
         };
         reads.push_back(rec);
@@ -540,6 +550,21 @@ module tb_rmw_queues;
         rmw_due.push_back(w);
       end
     end
+  endtask
+
+  // A forwarding read must name the slot of its source write. Whichever of the two issues last
+  // makes the comparison.
+  task automatic check_forward_slot(input int r);
+    int w;
+    w = reads[r].source;
+    if (reads[r].slot == NONE || writes[w].slot == NONE) return;
+    check(reads[r].slot == writes[w].slot, $sformatf(
+          "read %0d forwards from slot %0d, write %0d holds slot %0d",
+          r,
+          reads[r].slot,
+          w,
+          writes[w].slot
+          ));
   endtask
 
   task automatic check_state();
@@ -588,6 +613,8 @@ module tb_rmw_queues;
         if (reads[r].fwd) begin
           buffer_slot.push_back(32'(rq_issue[k].wbuf_slot));
           buffer_forward.push_back(1);
+          reads[r].slot = 32'(rq_issue[k].wbuf_slot);
+          check_forward_slot(r);
         end
       end
       if (wr_pick[k] != NONE) begin
@@ -605,6 +632,8 @@ module tb_rmw_queues;
         if (writes[w].kind != KIND_SCRUB) begin
           buffer_slot.push_back(32'(wq_issue[k].wbuf_slot));
           buffer_forward.push_back(0);
+          writes[w].slot = 32'(wq_issue[k].wbuf_slot);
+          foreach (reads[r]) if (reads[r].fwd && reads[r].source == w) check_forward_slot(r);
         end
         if (write_needs_rmw(w)) begin
           free_queue.push_back(writes[w].entry);
@@ -793,6 +822,22 @@ module tb_rmw_queues;
     drain_all();
   endtask
 
+  // A partial write alone on lane 1, as when only odd slots are left, behind a full write to its
+  // block on lane 0 of the cycle before. The idle lane 0 still carries that block and must not
+  // count as a write of the cycle.
+  task automatic case_lone_lane1();
+    int full;
+    int part;
+    full = add_write(0, 12, KIND_FULL);
+    cycle_end();
+    part = add_write(1, 12, KIND_PARTIAL);
+    cycle_end();
+    idle(3);
+    check(reads[writes[part].read_id].source == full && reads[writes[part].read_id].fwd,
+          "RMW read of the lone lane 1 write does not forward from the older full write");
+    drain_all();
+  endtask
+
   // RANDOM ROUNDS
   // A few writes of every kind to two blocks, host reads between them, and a drain, so that every
   // combination of kinds meets on a block. Two RMW writes enter only with two free entries.
@@ -809,9 +854,12 @@ module tb_rmw_queues;
     for (int n = 0; n < count; n++) begin
       int lanes;
       int rmw_lanes;
+      int first;
       lanes = $urandom_range(0, 2);
       rmw_lanes = 0;
-      for (int l = 0; l < lanes; l++) begin
+      // a single write takes lane 1 when the arbiter has only odd slots left
+      first = (lanes == 1 && $urandom_range(0, 2) == 0) ? 1 : 0;
+      for (int l = first; l < first + lanes; l++) begin
         kind_e kind;
         kind = kind_e'($urandom_range(0, 3));
         if (kind inside {KIND_PARTIAL, KIND_SCRUB} && rmw_lanes >= free_entries()) kind = KIND_FULL;
@@ -836,6 +884,8 @@ module tb_rmw_queues;
     errors = 0;
     cycle  = 0;
     foreach (entry_held[e]) entry_held[e] = 0;
+    rd_insert = '0;
+    wr_insert = '0;
     clear_inputs();
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -848,6 +898,7 @@ module tb_rmw_queues;
     case_no_strobe_between();
     case_scrubs();
     case_lane_merge();
+    case_lone_lane1();
     for (int n = 0; n < RANDOM_ROUNDS; n++) random_round();
 
     $display("rmw_queues: %0d writes, %0d reads", writes.size(), reads.size());
