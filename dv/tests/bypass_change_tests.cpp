@@ -14,7 +14,7 @@ namespace {
 class BypassLimitChange : public CheckedTest {
   void run(Harness& h) override {
     // Hits to one bank then issue every third cycle, so a run of bypasses lasts well past the
-    // cycles in which the checker still allows the old limit
+    // command delay, in which the DFI still shows columns chosen under the old limit
     timing_.ccd_l = 12;
     h.add_listener(&bypass_);
     bypass_.attach(h, dfi_);

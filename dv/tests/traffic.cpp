@@ -37,6 +37,11 @@ uint32_t Draw::strobe() {
 
 uint64_t port_seed(uint64_t seed, int port) { return 16 * seed + uint64_t(port); }
 
+uint64_t command_delay(const Timing& timing) {
+  unsigned latency = std::min(timing.wl, timing.rl);
+  return latency >= 8 ? 2 : latency >= 4 ? 3 : 4;
+}
+
 Access read_access(uint8_t id, uint32_t addr, uint8_t len, uint8_t burst, uint8_t size) {
   Access access;
   access.address.id = id;
@@ -735,12 +740,8 @@ void BypassChecker::column(const DramCommand& command, int row) {
   found->second.pop_front();
   if (found->second.empty()) outstanding_.erase(found);
 
-  // A request reaching the limit makes its bank bypass-limited in the next cycle, so a bypass chosen
-  // in cycle t needs a count below the limit in force in cycle t - 1
-  unsigned allowed = 0;
-  for (uint64_t back = 2; back <= kChoiceWindow + 1 && back <= command.cycle; back++) {
-    allowed = std::max(allowed, limit_at(command.cycle - back));
-  }
+  uint64_t delay = command_delay(harness_ ? harness_->timing() : Timing::defaults());
+  unsigned allowed = limit_at(command.cycle >= delay ? command.cycle - delay : 0);
 
   for (auto it = victims_.begin(); it != victims_.end();) {
     uint32_t victim = it->first;

@@ -42,6 +42,9 @@ class Draw {
 
 uint64_t port_seed(uint64_t seed, int port);   // 16 x seed + p
 
+// Cycles from the choice of a command to the DFI, set by the smaller of WL and RL
+uint64_t command_delay(const Timing& timing);
+
 constexpr uint32_t kBytes = 1u << 30;
 inline uint32_t block_address(uint64_t block) { return uint32_t(block << 5) & (kBytes - 1); }
 
@@ -287,13 +290,11 @@ class IdleAccount : public Listener {
 // allows. Only read-only workloads can be matched this way, because a forwarded read issues no RD.
 //
 // Every counted bypass must find the beat below the limit in force when the column was chosen, so
-// a beat may keep a count above a lowered limit but gains nothing more. The DFI does not show the
-// cycle of the choice, so a column is held to the largest limit in force during the kChoiceWindow
-// cycles before it appears.
+// a beat may keep a count above a lowered limit but gains nothing more, and a raised limit applies
+// at once. A column on the DFI in cycle c was chosen in cycle c - D, with D the command delay of the
+// programmed WL and RL.
 class BypassChecker : public Listener {
  public:
-  static constexpr uint64_t kChoiceWindow = 8;
-
   void attach(Harness& h, DfiMonitor& dfi);
   void set_limit(unsigned limit) { limits_.assign(1, {0, limit}); }
   void watch_port(int port) { watched_ = port; }
