@@ -527,7 +527,9 @@ class HitsAndConflict {
 // and the cycles with a column to the bank while a port 3 read waits bound it from above. Port 3
 // reads are the only requests another hit can pass, so CNT_DISABLE lies between the number of them
 // seen bypassed BYPASS_LIMIT times and the number of them. ACT, hit and bus counts must match the
-// DFI exactly.
+// DFI exactly. Each round has 12 port 3 reads in make test and 24 in the _long test of make
+// regress.
+template <int kVictims>
 class CounterBypassDisable : public CheckedTest {
   struct Victim {
     uint64_t ar;
@@ -549,7 +551,7 @@ class CounterBypassDisable : public CheckedTest {
       clear();
       counting_ = true;
 
-      driver_.start(h, h.seed() * 16 + uint64_t(round), bank_, row, 600, 24);
+      driver_.start(h, h.seed() * 16 + uint64_t(round), bank_, row, 600, kVictims);
       while (driver_.victims_left()) cycles(h, 1);
       cycles(h, 600);
       driver_.stop();
@@ -677,7 +679,10 @@ class CounterBypassDisable : public CheckedTest {
   uint64_t busy_[kNumPc] = {};
   uint64_t budget() const override { return 400000; }
 };
-SBM_REGISTER_TEST("counters_bypass", CounterBypassDisable);
+using CounterBypassDisableShort = CounterBypassDisable<12>;
+using CounterBypassDisableLong = CounterBypassDisable<24>;
+SBM_REGISTER_TEST("counters_bypass", CounterBypassDisableShort);
+SBM_REGISTER_TEST("counters_bypass_long", CounterBypassDisableLong);
 
 // ACTIVITY AND POWER COMMANDS SEEN AT THE PORTS AND THE DFI
 class ActivityLog : public Listener {
@@ -894,6 +899,9 @@ SBM_REGISTER_TEST("reset_power_init", ResetPowerInit);
 // Postponement and pull-in limits at their ends and in all-bank mode. Page traffic on eight banks
 // of each pseudo-channel keeps hits queued, so refresh is postponed, and the DRAM model checks the
 // debt at every CK. An idle stretch with power-down off must then pull refresh in to the limit.
+// Each round has 6,000 cycles of traffic in make test, about 68 per-bank intervals, and 12,000 in
+// the _long test of make regress.
+template <uint64_t kTraffic>
 class RefreshLimits : public CheckedTest {
   void run(Harness& h) override {
     struct Setting {
@@ -926,7 +934,7 @@ class RefreshLimits : public CheckedTest {
           return true;
         });
       }
-      cycles(h, 12000);
+      cycles(h, kTraffic);
       traffic_.stop();
       settle(h, 20000, "traffic");
       tracking_ = false;
@@ -960,7 +968,10 @@ class RefreshLimits : public CheckedTest {
   int64_t highest_ = 0;
   uint64_t budget() const override { return 400000; }
 };
-SBM_REGISTER_TEST("refresh_limits", RefreshLimits);
+using RefreshLimitsShort = RefreshLimits<6000>;
+using RefreshLimitsLong = RefreshLimits<12000>;
+SBM_REGISTER_TEST("refresh_limits", RefreshLimitsShort);
+SBM_REGISTER_TEST("refresh_limits_long", RefreshLimitsLong);
 
 // INIT TABLE WITHOUT A LAST ENTRY
 // All 16 entries are used and none has LAST, so the table must stop after entry 15. The MRS

@@ -65,7 +65,9 @@ class PolicyTest : public CheckedTest {
 
 // REFRESH MID-RUN
 // All four ports keep hitting one page of PC0, with some writes, so the bank always has queued hits
-// and its refresh must turn urgent, close the page and clear the hits.
+// and its refresh must turn urgent, close the page and clear the hits. make test runs 8,000 cycles
+// of hits, about five refresh rounds, and the _long test of make regress runs 24,000.
+template <uint64_t kCycles>
 class RefreshMidRun : public PolicyTest {
   void run(Harness& h) override {
     init(h);
@@ -77,9 +79,9 @@ class RefreshMidRun : public PolicyTest {
     for (int p = 0; p < kNumPorts; p++) {
       traffic_.set_source(p, page_traffic(h.seed() * 8 + uint64_t(p), 0, bank, row, p == 3 ? 0.3 : 0.0));
     }
-    cycles(h, 24000);
+    cycles(h, kCycles);
     traffic_.stop();
-    uint64_t rounds = 24000 * 4 / h.timing().refi;
+    uint64_t rounds = kCycles * 4 / h.timing().refi;
     expect(h, log_.refpb[0][bank] + 1 >= rounds,
            "PC0 bank %d refreshed %llu times in %llu refresh rounds under continuous hits", bank,
            (unsigned long long)log_.refpb[0][bank], (unsigned long long)rounds);
@@ -88,7 +90,10 @@ class RefreshMidRun : public PolicyTest {
   }
   uint64_t budget() const override { return 400000; }
 };
-SBM_REGISTER_TEST("refresh_mid_run", RefreshMidRun);
+using RefreshMidRunShort = RefreshMidRun<8000>;
+using RefreshMidRunLong = RefreshMidRun<24000>;
+SBM_REGISTER_TEST("refresh_mid_run", RefreshMidRunShort);
+SBM_REGISTER_TEST("refresh_mid_run_long", RefreshMidRunLong);
 
 // ALL-BANK REFRESH
 // Streaming reads and a random mix in all-bank mode. The pseudo-channels must refresh in the same
@@ -603,6 +608,8 @@ class BatchReadTurn : public PolicyTest {
 SBM_REGISTER_TEST("batch_read_turn", BatchReadTurn);
 
 // WRITE-SATURATED QUEUE WITH SPARSE READS
+// Traffic runs for 8,000 cycles in make test and 20,000 in the _long test of make regress.
+template <uint64_t kCycles>
 class WriteSaturatedSparseReads : public PolicyTest {
   void run(Harness& h) override {
     init(h);
@@ -618,16 +625,21 @@ class WriteSaturatedSparseReads : public PolicyTest {
       access.gap = 200;
       return true;
     });
-    cycles(h, 20000);
+    cycles(h, kCycles);
     traffic_.stop();
   }
   uint64_t budget() const override { return 400000; }
 };
-SBM_REGISTER_TEST("write_saturated_sparse_reads", WriteSaturatedSparseReads);
+using WriteSaturatedSparseReadsShort = WriteSaturatedSparseReads<8000>;
+using WriteSaturatedSparseReadsLong = WriteSaturatedSparseReads<20000>;
+SBM_REGISTER_TEST("write_saturated_sparse_reads", WriteSaturatedSparseReadsShort);
+SBM_REGISTER_TEST("write_saturated_sparse_reads_long", WriteSaturatedSparseReadsLong);
 
 // RUNS ENDING WHILE NEW HITS ARRIVE
 // Short runs of two to six accesses to eight pages in four banks, with gaps of up to 40 cycles, so
 // runs often end in the cycle a new request for the same page arrives.
+// Traffic runs for 8,000 cycles in make test and 20,000 in the _long test of make regress.
+template <uint64_t kCycles>
 class RunEndNewHits : public PolicyTest {
   void run(Harness& h) override {
     init(h);
@@ -653,16 +665,21 @@ class RunEndNewHits : public PolicyTest {
         return true;
       });
     }
-    cycles(h, 20000);
+    cycles(h, kCycles);
     traffic_.stop();
   }
   uint64_t budget() const override { return 400000; }
 };
-SBM_REGISTER_TEST("run_end_new_hits", RunEndNewHits);
+using RunEndNewHitsShort = RunEndNewHits<8000>;
+using RunEndNewHitsLong = RunEndNewHits<20000>;
+SBM_REGISTER_TEST("run_end_new_hits", RunEndNewHitsShort);
+SBM_REGISTER_TEST("run_end_new_hits_long", RunEndNewHitsLong);
 
 // READ CONFLICT ON A PAGE HELD BY WRITE HITS
 // Port 0 reads page X of bank b now and then, port 1 queues a few writes to X, port 2 reads bank b
 // at other rows and port 3 keeps other banks busy with reads. Port 2 must not starve.
+// Traffic runs for 8,000 cycles in make test and 20,000 in the _long test of make regress.
+template <uint64_t kCycles>
 class AdaptivePreOtherHit : public PolicyTest {
   void run(Harness& h) override {
     init(h);
@@ -685,12 +702,15 @@ class AdaptivePreOtherHit : public PolicyTest {
     reads.write = 0.0;
     reads.max_len = 0;
     traffic_.set_source(3, mix(h.seed(), 3, reads));
-    cycles(h, 20000);
+    cycles(h, kCycles);
     traffic_.stop();
   }
   uint64_t budget() const override { return 400000; }
 };
-SBM_REGISTER_TEST("adaptive_pre_other_hit", AdaptivePreOtherHit);
+using AdaptivePreOtherHitShort = AdaptivePreOtherHit<8000>;
+using AdaptivePreOtherHitLong = AdaptivePreOtherHit<20000>;
+SBM_REGISTER_TEST("adaptive_pre_other_hit", AdaptivePreOtherHitShort);
+SBM_REGISTER_TEST("adaptive_pre_other_hit_long", AdaptivePreOtherHitLong);
 
 // READ CONFLICT WITH ONLY WRITE HITS QUEUED
 // Eight writes to page X of bank b sit in the write queue below every batch trigger, because port
