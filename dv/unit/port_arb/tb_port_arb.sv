@@ -1,4 +1,4 @@
-// Unit testbench of the read and write port arbiters: credits, parity, weights, QoS, urgency, age.
+// Unit testbench of the read and write port arbiters: credits, parity, weights, QoS, urgency, age, RMW and scrub.
 module tb_port_arb;
   import sbm_pkg::*;
 
@@ -23,7 +23,8 @@ module tb_port_arb;
   );
 
   port_arb_bench #(
-      .IS_WRITE(1'b1)
+      .IS_WRITE (1'b1),
+      .PAYLOAD_W($bits(wr_access_t))
   ) u_wr (
       .clk  (clk),
       .rst_n(rst_n),
@@ -84,6 +85,25 @@ module tb_port_arb;
     u_wr.hold_pct = hold_pct;
     u_rd.urgent_pct = urgent_pct;
     u_wr.urgent_pct = urgent_pct;
+  endtask
+
+  task automatic setup_rmw(input int rmw_pct, input int rmw_return_pct, input int scrub_pct,
+                           input int lanes_pct);
+    u_wr.rmw_pct = rmw_pct;
+    u_wr.rmw_return_pct = rmw_return_pct;
+    u_rd.rmw_return_pct = rmw_return_pct;
+    u_rd.scrub_pct = scrub_pct;
+    u_wr.scrub_pct = scrub_pct;
+    u_rd.lanes_pct = lanes_pct;
+  endtask
+
+  // ECC_CTRL.EN changes only before traffic, so each change comes with a reset.
+  task automatic restart(input bit ecc);
+    @(negedge clk);
+    rst_n = 1'b0;
+    cfg.ecc_enable = ecc;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
   endtask
 
   task automatic set_class(input int port, input int qos, input bit urgent);
@@ -163,6 +183,100 @@ module tb_port_arb;
     end
   endtask
 
+  // ECC on: the grant model of the benches checks every cycle, these phases set up the cases.
+  task automatic ecc_phases();
+    int scrubs;
+    int aged;
+    int partials;
+    int rmw_lanes;
+
+    // Random traffic with partial writes, scrubs and RMW read lanes, RMW entries freed slowly
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port_weight[p] = 4'($urandom_range(4, 1));
+      set_class(p, $urandom_range(15, 0), 0);
+    end
+    setup(0, 70, 0, 45, 10, 10);
+    setup_rmw(40, 25, 30, 40);
+    repeat (3000) @(posedge clk);
+    $display(
+        "ECC random: %0d partial writes, %0d scrubs, %0d RMW reads, %0d cycles with arb_rmw_wait",
+        u_wr.rmw_grants, u_wr.scrub_grants, u_rd.rmw_lanes, u_wr.rmw_waits);
+    check(u_wr.rmw_grants > 100, "few partial writes granted");
+    check(u_wr.scrub_grants > 20, "few scrubs granted");
+    check(u_rd.rmw_lanes > 100, "few RMW read lanes driven");
+    check(u_wr.rmw_waits > 0, "no cycle with a partial write or scrub waiting for an RMW entry");
+    check(u_rd.scrub_grants == 0, "scrub granted by the read arbiter");
+
+    // No RMW entry comes back: partial writes and the scrub wait while full writes go on
+    setup(0, 80, 1, 0, 0, 0);
+    setup_rmw(50, 0, 50, 0);
+    repeat (400) @(posedge clk);
+    check(u_wr.rmw_used == RMW_ENTRIES, $sformatf(
+          "%0d RMW entries held after the frees stopped", u_wr.rmw_used));
+    partials = u_wr.rmw_grants;
+    setup_rmw(50, 30, 50, 0);
+    repeat (400) @(posedge clk);
+    check(u_wr.rmw_grants > partials, "partial writes still wait after RMW entries came back");
+
+    // Read queue reservation: host reads alone fill the empty queue to 56, then RMW reads take
+    // the rest
+    setup_rmw(0, 100, 0, 0);
+    setup(0, 0, 1, 0, 0, 0);
+    repeat (100) @(posedge clk);
+    check(u_rd.entries_used == 0, "read queue not empty before the reservation fill");
+    setup(1, 100, 3, 0, 0, 0);
+    repeat (300) @(posedge clk);
+    check(u_rd.host_used == QUEUE_DEPTH - RMW_ENTRIES, $sformatf(
+          "read queue holds %0d host reads after a full fill with ECC on, %0d expected",
+          u_rd.host_used,
+          QUEUE_DEPTH - RMW_ENTRIES
+          ));
+    rmw_lanes = u_rd.rmw_lanes;
+    setup_rmw(0, 0, 0, 100);
+    repeat (20) @(posedge clk);
+    check(u_rd.rmw_lanes - rmw_lanes == RMW_ENTRIES && u_rd.entries_used == QUEUE_DEPTH, $sformatf(
+          "%0d RMW reads entered a read queue holding %0d host reads",
+          u_rd.rmw_lanes - rmw_lanes,
+          u_rd.host_used
+          ));
+    setup_rmw(0, 0, 0, 60);
+    setup(1, 100, 1, 0, 0, 0);
+    repeat (300) @(posedge clk);
+
+    // Scrub aging: four ports fill both lanes in every cycle, so the scrub enters only by age
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port_weight[p] = 4'd1;
+      set_class(p, 0, 0);
+    end
+    setup(1, 100, 1, 0, 0, 0);
+    setup_rmw(0, 100, 100, 0);
+    scrubs = u_wr.scrub_grants;
+    aged = u_wr.scrub_aged_grants;
+    u_wr.scrub_max_lost = 0;
+    repeat (900) @(posedge clk);
+    scrubs = u_wr.scrub_grants - scrubs;
+    aged   = u_wr.scrub_aged_grants - aged;
+    $display("scrub aging: %0d scrubs in 900 cycles, %0d by age, longest wait %0d granting cycles",
+             scrubs, aged, u_wr.scrub_max_lost);
+    check(scrubs >= 90 && aged == scrubs, $sformatf(
+          "%0d scrubs in 900 saturated cycles, %0d of them by age", scrubs, aged));
+    check(u_wr.scrub_max_lost == 8, $sformatf(
+          "longest scrub wait %0d granting cycles, 8 expected", u_wr.scrub_max_lost));
+
+    // Sparse writes: the scrub mostly finds a free lane without waiting for its age
+    setup(0, 15, 1, 0, 0, 0);
+    setup_rmw(30, 60, 100, 0);
+    scrubs = u_wr.scrub_grants;
+    aged   = u_wr.scrub_aged_grants;
+    repeat (600) @(posedge clk);
+    scrubs = u_wr.scrub_grants - scrubs;
+    aged   = u_wr.scrub_aged_grants - aged;
+    check(scrubs - aged >= 300, $sformatf(
+          "%0d scrubs without aging in 600 cycles of sparse writes", scrubs - aged));
+    setup_rmw(0, 100, 0, 0);
+    repeat (50) @(posedge clk);
+  endtask
+
   initial begin
     checks = 0;
     errors = 0;
@@ -226,6 +340,28 @@ module tb_port_arb;
     setup(1, 100, 0, 50, 10, 40);
     repeat (6000) @(posedge clk);
     $display("longest wait: read %0d, write %0d granting cycles", u_rd.max_wait, u_wr.max_wait);
+
+    // ECC OFF WITH RMW INPUTS DRIVEN
+    // Scrub requests reach both arbiters and must change nothing.
+    setup(0, 70, 0, 40, 10, 10);
+    setup_rmw(0, 30, 40, 0);
+    repeat (2000) @(posedge clk);
+    check(u_wr.scrub_grants == 0 && u_rd.scrub_grants == 0, "scrub granted with ECC off");
+    check(u_wr.rmw_waits == 0, "arb_rmw_wait asserted with ECC off");
+    setup_rmw(0, 0, 0, 0);
+
+    restart(1'b1);
+    ecc_phases();
+    restart(1'b0);
+
+    // ECC off again, after ECC on
+    setup(1, 100, 3, 0, 0, 0);
+    repeat (300) @(posedge clk);
+    check(u_rd.entries_used == QUEUE_DEPTH && u_rd.host_used == QUEUE_DEPTH, $sformatf(
+          "read queue holds %0d host reads after a full fill with ECC off", u_rd.host_used));
+    setup(1, 100, 1, 0, 0, 0);
+    repeat (100) @(posedge clk);
+    weight_phase(3, 1, 2, 2);
 
     repeat (20) @(posedge clk);
     checks += u_rd.checks + u_wr.checks;
