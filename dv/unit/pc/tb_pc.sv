@@ -102,6 +102,15 @@ module tb_pc;
     bit                    fwd;
     int                    fwd_source;    // youngest write to the block inserted before the read
     int                    bypass;
+    bit                    scrub;
+    int                    rmw_entry;     // ECC on: entry named by the write's RMW read
+    bit                    filled;        // old data delivered to the RMW buffer
+    logic [ECC_BLOCK_WORDS-1:0] fill_ce;
+    logic [ECC_BLOCK_WORDS-1:0] fill_ue;
+    logic [AXI_DATA_W-1:0] block_after;   // ECC on: block once this write takes effect
+    logic [AXI_DATA_W-1:0] bus_data;      // expected on the DFI
+    logic [AXI_STRB_W-1:0] bus_mask;
+    logic [ECC_BLOCK_WORDS-1:0] bus_poison;
   } request_t;
 
   request_t requests      [        $];
@@ -130,6 +139,15 @@ module tb_pc;
     r.fwd          = 0;
     r.fwd_source   = -1;
     r.bypass       = 0;
+    r.scrub        = 0;
+    r.rmw_entry    = -1;
+    r.filled       = 0;
+    r.fill_ce      = '0;
+    r.fill_ue      = '0;
+    r.block_after  = '0;
+    r.bus_data     = r.data;
+    r.bus_mask     = ~r.strb;
+    r.bus_poison   = '0;
     requests.push_back(r);
     if (write) write_backlog.push_back(requests.size() - 1);
     else read_backlog.push_back(requests.size() - 1);
@@ -150,6 +168,34 @@ module tb_pc;
     return add_request(1, port, bank, row, col, full_mask);
   endfunction
 
+  // ECC on: a write with strobes on some bytes only
+  function automatic int add_partial_write(input int port, input int bank, input int row,
+                                           input int col);
+    int id;
+    id = add_request(1, port, bank, row, col, 0);
+    if (requests[id].strb == '0) requests[id].strb[1] = 1'b1;
+    requests[id].bus_mask = ~requests[id].strb;
+    return id;
+  endfunction
+
+  function automatic int add_empty_write(input int port, input int bank, input int row,
+                                         input int col);
+    int id;
+    id = add_request(1, port, bank, row, col, 0);
+    requests[id].strb = '0;
+    requests[id].bus_mask = '1;
+    return id;
+  endfunction
+
+  function automatic int add_scrub(input int bank, input int row, input int col);
+    int id;
+    id = add_request(1, 0, bank, row, col, 0);
+    requests[id].scrub = 1;
+    requests[id].strb = '0;
+    requests[id].data = '0;
+    return id;
+  endfunction
+
   function automatic bit same_block(input int a, input int b);
     return requests[a].bank == requests[b].bank && requests[a].row == requests[b].row &&
         requests[a].col == requests[b].col;
@@ -158,6 +204,87 @@ module tb_pc;
   function automatic int unissued_count();
     int n;
     n = read_backlog.size() + write_backlog.size() + open_reads.size() + open_writes.size();
+    return n;
+  endfunction
+
+  // READ-MODIFY-WRITE MODEL
+  // With ECC on, every write takes effect on a reference copy of its block in insert order, and
+  // a column write must carry the whole block as it stands after that write.
+  bit ecc_on;
+  logic [AXI_DATA_W-1:0] block_ref[longint];  // reference value after every inserted write
+  logic [AXI_DATA_W-1:0] dram_data[longint];  // as written by column writes
+  logic [ECC_BLOCK_WORDS-1:0] dram_poison[longint];
+  int rmw_owner[RMW_ENTRIES];
+  int rmw_free;
+  bit writes_from_lane1;  // writes start on lane 1, leaving lane 0 empty
+  longint lone_insert_cycle;
+  bit lone_scrub;
+  int rmw_lanes_prev;  // RMW reads entering the read queue in this cycle
+  int rmw_lanes_driven;
+  bit rmw_wait_next;
+  int ue_pct;
+  int ce_pct;
+  int fill_stall_pct;
+  int return_jitter;
+
+  typedef struct {
+    longint due;
+    int entry;
+    logic [AXI_DATA_W-1:0] data;
+    logic [ECC_BLOCK_WORDS-1:0] ce;
+    logic [ECC_BLOCK_WORDS-1:0] ue;
+  } fill_t;
+  fill_t fills[$];
+
+  int rmw_dram_reads;
+  int rmw_fwd_reads;
+  int scrub_reads;
+  int scrub_writebacks;
+  int silent_writes;  // completed without a column write
+  int poisoned_words;
+  int column_writes;
+  int scrub_read_events;
+  int scrub_wb_events;
+
+  function automatic longint block_key(input int bank, input int row, input int col);
+    return (longint'(bank) << 40) | (longint'(row) << 16) | longint'(col);
+  endfunction
+
+  function automatic longint key_of(input int id);
+    return block_key(requests[id].bank, requests[id].row, requests[id].col);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] merge(input logic [AXI_DATA_W-1:0] old,
+                                                  input logic [AXI_DATA_W-1:0] data,
+                                                  input logic [AXI_STRB_W-1:0] strb);
+    logic [AXI_DATA_W-1:0] result;
+    for (int b = 0; b < AXI_STRB_W; b++) result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    return result;
+  endfunction
+
+  function automatic bit needs_rmw(input int id);
+    return ecc_on && requests[id].write &&
+        (requests[id].scrub || (requests[id].strb != '0 && requests[id].strb != '1));
+  endfunction
+
+  // Leaves without a column write: no strobes, or a scrub whose old data held no CE
+  function automatic bit is_silent(input int id);
+    if (!ecc_on || !requests[id].write) return 0;
+    if (!requests[id].scrub) return requests[id].strb == '0;
+    return requests[id].filled && requests[id].fill_ce == '0;
+  endfunction
+
+  function automatic void retire_silent(input int id);
+    retire(id);
+    silent_writes++;
+    if (requests[id].rmw_entry >= 0) rmw_owner[requests[id].rmw_entry] = -1;
+  endfunction
+
+  // Requests still owed a command; silent writes count until the credits show them gone
+  function automatic int pending_count();
+    int n;
+    n = read_backlog.size() + write_backlog.size() + open_reads.size();
+    foreach (open_writes[k]) if (!is_silent(open_writes[k])) n++;
     return n;
   endfunction
 
@@ -218,6 +345,7 @@ module tb_pc;
   task automatic start(input string name);
     scenario = name;
     scenario_errors = errors;
+    ecc_on = cfg.ecc_enable;
     rst_n = 1'b0;
     insert_enable = 1'b1;
     rd_insert = '0;
@@ -237,6 +365,30 @@ module tb_pc;
     end
     rq_free   = QUEUE_DEPTH;
     wq_free   = QUEUE_DEPTH;
+    rmw_free  = RMW_ENTRIES;
+    writes_from_lane1 = 0;
+    lone_insert_cycle = -1;
+    ue_pct = 0;
+    ce_pct = 0;
+    fill_stall_pct = 0;
+    return_jitter = 0;
+    rmw_lanes_prev = 0;
+    rmw_lanes_driven = 0;
+    rmw_wait_next = 0;
+    foreach (rmw_owner[e]) rmw_owner[e] = -1;
+    fills.delete();
+    block_ref.delete();
+    dram_data.delete();
+    dram_poison.delete();
+    rmw_dram_reads = 0;
+    rmw_fwd_reads = 0;
+    scrub_reads = 0;
+    scrub_writebacks = 0;
+    silent_writes = 0;
+    poisoned_words = 0;
+    column_writes = 0;
+    scrub_read_events = 0;
+    scrub_wb_events = 0;
     even_free = WBUF_SLOTS / 2;
     odd_free  = WBUF_SLOTS / 2;
     credit_q  = '0;
@@ -322,12 +474,25 @@ module tb_pc;
 
   function automatic void drive_inserts();
     int lanes;
+    int host_lanes;
+    int rmw_lanes;
     rd_insert = '0;
     wr_insert = '0;
+
+    // RMW reads of the last cycle's writes take the first read lanes and their entries, and
+    // with ECC on host reads leave RMW_ENTRIES entries free for them.
+    rq_free -= rmw_lanes_prev;
+    arb_rmw_wait = rmw_wait_next;
+    rmw_wait_next = 0;
+    rmw_lanes_driven = 0;
+    lanes = rmw_lanes_prev;
+    host_lanes = 0;
+    rmw_lanes = 0;
+    rmw_lanes_prev = 0;
     if (!insert_enable) return;
 
-    lanes = 0;
-    while (lanes < INSERT_LANES && read_backlog.size() > 0 && rq_free > 0) begin
+    while (lanes < INSERT_LANES && read_backlog.size() > 0 &&
+           rq_free > (ecc_on ? RMW_ENTRIES : 0)) begin
       int id;
       int slot;
       id   = read_backlog[0];
@@ -346,7 +511,7 @@ module tb_pc;
           break;
         end
       end
-      rd_insert[lanes] = '{
+      rd_insert[host_lanes] = '{
           valid: 1'b1,
           port: PORT_W'(requests[id].port),
           bank: bank_t'(requests[id].bank),
@@ -357,14 +522,19 @@ module tb_pc;
       open_reads.push_back(id);
       rq_free--;
       lanes++;
+      host_lanes++;
     end
 
     // Lane 0 takes an even buffer slot and lane 1 an odd one; lane 0 is the older write.
-    for (int lane = 0; lane < INSERT_LANES; lane++) begin
+    // A partial write or scrub waits at the head for a free RMW entry, and a scrub takes no slot.
+    for (int lane = writes_from_lane1 ? 1 : 0; lane < INSERT_LANES; lane++) begin
       int id;
       if (write_backlog.size() == 0 || wq_free == 0) break;
-      if (lane == 0 && even_free == 0) continue;
-      if (lane == 1 && odd_free == 0) break;
+      if (needs_rmw(write_backlog[0]) && rmw_free == 0) break;
+      if (!requests[write_backlog[0]].scrub) begin
+        if (lane == 0 && even_free == 0) continue;
+        if (lane == 1 && odd_free == 0) break;
+      end
       id = write_backlog.pop_front();
       requests[id].insert_cycle = cycle;
       wr_insert[lane] = '{
@@ -373,15 +543,46 @@ module tb_pc;
           bank: bank_t'(requests[id].bank),
           row: row_t'(requests[id].row),
           col: col_t'(requests[id].col),
-          scrub: 1'b0,
+          scrub: requests[id].scrub,
           strb: requests[id].strb,
           data: requests[id].data
       };
       open_writes.push_back(id);
       wq_free--;
-      if (lane == 0) even_free--;
-      else odd_free--;
+      if (!requests[id].scrub && lane == 0) even_free--;
+      else if (!requests[id].scrub) odd_free--;
+      if (needs_rmw(id)) begin
+        rmw_free--;
+        rmw_lanes++;
+      end
+      if (ecc_on) insert_reference(id);
+      if (writes_from_lane1) begin
+        lone_insert_cycle = cycle;
+        lone_scrub = requests[id].scrub;
+      end
     end
+
+    rmw_lanes_prev = rmw_lanes;
+    rmw_lanes_driven = rmw_lanes;
+    rmw_wait_next = write_backlog.size() > 0 && needs_rmw(write_backlog[0]) && rmw_free == 0;
+  endfunction
+
+  // The write takes effect on the reference block, and its RMW read may forward from the
+  // youngest older write to the block, the lane 0 write of the same cycle included.
+  function automatic void insert_reference(input int id);
+    longint key;
+    logic [AXI_DATA_W-1:0] old;
+    key = key_of(id);
+    for (int w = id - 1; w >= 0; w--) begin
+      if (requests[w].write && requests[w].insert_cycle >= 0 && same_block(w, id)) begin
+        requests[id].fwd_source = w;
+        break;
+      end
+    end
+    old = block_ref.exists(key) ? block_ref[key] : '0;
+    requests[id].block_after = requests[id].scrub ? old :
+        merge(old, requests[id].data, requests[id].strb);
+    block_ref[key] = requests[id].block_after;
   endfunction
 
   // CREDIT RETURN
@@ -404,6 +605,47 @@ module tb_pc;
     fwd_in_flight -= fwds;
     rr_tag_credit = 2'(tags);
     rr_fwd_credit = 2'(fwds);
+    drive_fills();
+  endfunction
+
+  // Old data of RMW reads, in issue order, at most two a cycle, with random stalls
+  function automatic void drive_fills();
+    rr_rmw_fill = '0;
+    if (!ecc_on) return;
+    for (int lane = 0; lane < COL_SLOTS; lane++) begin
+      fill_t fill;
+      int owner;
+      if (fills.size() == 0 || fills[0].due > cycle) break;
+      if ($urandom_range(99, 0) < fill_stall_pct) break;
+      fill = fills.pop_front();
+      rr_rmw_fill[lane] = '{
+          valid: 1'b1,
+          entry: RMW_IDX_W'(fill.entry),
+          ce: fill.ce,
+          ue: fill.ue,
+          data: fill.data
+      };
+      owner = rmw_owner[fill.entry];
+      requests[owner].filled = 1;
+      requests[owner].fill_ce = fill.ce;
+      requests[owner].fill_ue = fill.ue;
+    end
+  endfunction
+
+  // Credits and old data come back after RL, later under back-pressure with ECC on
+  function automatic longint return_cycle();
+    return cycle + return_delay + (ecc_on ? longint'($urandom_range(return_jitter, 0)) : 0);
+  endfunction
+
+  function automatic void owe_credits(input bit fwd, input longint due);
+    tag_in_flight++;
+    tag_return[due] = tag_return.exists(due) ? tag_return[due] + 1 : 1;
+    if (fwd) begin
+      fwd_in_flight++;
+      if (fwd_in_flight > fwd_in_flight_max) fwd_in_flight_max = fwd_in_flight;
+      check(fwd_in_flight <= RR_FWD_DEPTH, "forwarded reads beyond the forward credit");
+      fwd_return[due] = fwd_return.exists(due) ? fwd_return[due] + 1 : 1;
+    end
   endfunction
 
   // COMMAND MONITOR
@@ -415,7 +657,9 @@ module tb_pc;
       other = queue[k];
       if (other >= id) break;
       if (requests[other].bank == requests[id].bank && requests[other].row != requests[id].row &&
-          !(!requests[other].write && requests[other].fwd_source >= 0)) begin
+          !(!requests[other].write && requests[other].fwd_source >= 0) && !is_silent(
+              other
+          )) begin
         requests[other].bypass++;
         check(requests[other].bypass <= int'(cfg.bypass_limit), $sformatf(
               "request %0d bypassed %0d times, limit %0d",
@@ -451,6 +695,8 @@ module tb_pc;
       if (requests[w].write && requests[w].insert_cycle >= 0 &&
           requests[w].insert_cycle < requests[id].insert_cycle && same_block(
               w, id
+          ) && !is_silent(
+              w
           )) begin
         check(requests[w].issued, $sformatf(
               "read %0d reached the DRAM before older write %0d to its block", id, w));
@@ -528,6 +774,123 @@ module tb_pc;
           "ACT while the PC is held");
   endfunction
 
+  // RMW read of the oldest write to the block that still owes one. A forwarded read carries no
+  // address, so it belongs to the write whose forward source holds its data.
+  function automatic void rmw_read(input int s, input rd_issue_t issue, input int row,
+                                   input bit fwd);
+    int id;
+    int entry;
+    fill_t fill;
+    check(ecc_on, "RMW read with ECC off");
+    column_log.push_back('{cycle: cycle, write: 0});
+    fill.due = return_cycle();
+    owe_credits(fwd, fill.due);
+    id = -1;
+    foreach (open_writes[k]) begin
+      int w;
+      int source;
+      w = open_writes[k];
+      source = requests[w].fwd_source;
+      if (!needs_rmw(w) || requests[w].rmw_entry >= 0) continue;
+      if (fwd ? source >= 0 && requests[source].data == pc_fwd_data[s] :
+          requests[w].bank == int'(issue.bank) && requests[w].row == row &&
+          requests[w].col == int'(issue.col)) begin
+        id = w;
+        break;
+      end
+    end
+    if (fwd)
+      check(id >= 0, "forwarded RMW read with data of no write that a waiting write follows");
+    else
+      check(id >= 0, $sformatf(
+            "RMW read of bank %0d row %0d col %0d, and no write to the block owes one",
+            issue.bank,
+            row,
+            issue.col
+            ));
+    if (id < 0) return;
+
+    // An entry comes back only once its write has left, without a column if it is silent
+    entry = int'(issue.rmw_entry);
+    if (rmw_owner[entry] >= 0 && is_silent(rmw_owner[entry])) retire_silent(rmw_owner[entry]);
+    check(
+        rmw_owner[entry] < 0, $sformatf(
+        "RMW read of write %0d names entry %0d, which write %0d holds", id, entry, rmw_owner[entry]
+        ));
+    check(issue.scrub == requests[id].scrub, $sformatf(
+          "RMW read of write %0d has scrub flag %0b", id, issue.scrub));
+    rmw_owner[entry] = id;
+    requests[id].rmw_entry = entry;
+    fill.entry = entry;
+    fill.ce = '0;
+    fill.ue = '0;
+
+    if (fwd) begin
+      int source;
+      source = requests[id].fwd_source;
+      check(source >= 0 && !requests[source].scrub && requests[source].strb == '1, $sformatf(
+            "RMW read of write %0d forwarded, but the youngest older write is not full", id));
+      if (source >= 0) begin
+        check(pc_fwd_data[s] == requests[source].data, $sformatf(
+              "RMW read of write %0d forwarded wrong data (write %0d)", id, source));
+      end
+      fill.data = pc_fwd_data[s];
+      rmw_fwd_reads++;
+    end else begin
+      longint key;
+      key = key_of(id);
+      for (int w = 0; w < id; w++) begin
+        if (requests[w].write && requests[w].insert_cycle >= 0 && same_block(
+                w, id
+            ) && !is_silent(
+                w
+            )) begin
+          check(requests[w].issued, $sformatf(
+                "RMW read of write %0d reached the DRAM before older write %0d", id, w));
+        end
+      end
+      fill.data = dram_data.exists(key) ? dram_data[key] : '0;
+      if (dram_poison.exists(key)) fill.ue = dram_poison[key];
+      for (int w = 0; w < ECC_BLOCK_WORDS; w++) begin
+        if (!fill.ue[w] && $urandom_range(99, 0) < ue_pct) fill.ue[w] = 1'b1;
+        else if (!fill.ue[w] && $urandom_range(99, 0) < ce_pct) fill.ce[w] = 1'b1;
+      end
+      rmw_dram_reads++;
+    end
+    if (requests[id].scrub) scrub_reads++;
+    fills.push_back(fill);
+  endfunction
+
+  // Column write with ECC on: the whole block after the write, poison where an uncorrectable
+  // old word is not fully overwritten
+  function automatic void ecc_column_write(input int id);
+    int silent[$];
+    longint key;
+    logic [ECC_BLOCK_WORDS-1:0] poison;
+    foreach (open_writes[k]) begin
+      if (open_writes[k] < id && same_block(open_writes[k], id)) silent.push_back(open_writes[k]);
+    end
+    foreach (silent[k]) retire_silent(silent[k]);
+    key = key_of(id);
+    poison = '0;
+    if (needs_rmw(id)) begin
+      check(requests[id].filled, $sformatf("write %0d sent before its old data arrived", id));
+      for (int w = 0; w < ECC_BLOCK_WORDS; w++) begin
+        poison[w] = requests[id].fill_ue[w] && (requests[id].scrub ||
+                                                 requests[id].strb[8*w+:8] != 8'hff);
+      end
+    end
+    if (requests[id].scrub) scrub_writebacks++;
+    requests[id].bus_data   = requests[id].block_after;
+    requests[id].bus_mask   = '0;
+    requests[id].bus_poison = poison;
+    poisoned_words += $countones(poison);
+    dram_data[key]   = requests[id].block_after;
+    dram_poison[key] = poison;
+    if (requests[id].rmw_entry >= 0) rmw_owner[requests[id].rmw_entry] = -1;
+    column_writes++;
+  endfunction
+
   function automatic void monitor_column(input int s, input longint ck);
     col_cmd_t  c;
     rd_issue_t issue;
@@ -564,7 +927,9 @@ module tb_pc;
           int w;
           w = open_writes[k];
           if (requests[w].bank == int'(c.bank) && requests[w].row == row &&
-              requests[w].col == int'(c.col)) begin
+              requests[w].col == int'(c.col) && !is_silent(
+                  w
+              )) begin
             id = w;
             break;
           end
@@ -573,6 +938,7 @@ module tb_pc;
               "write column bank %0d row %0d col %0d matches no queued write", c.bank, row, c.col));
         check(!issue.valid, "read issue in a write column slot");
         if (id >= 0) begin
+          if (ecc_on) ecc_column_write(id);
           bypass_account(id);
           retire(id);
           data_due[ck+longint'(cfg.timing.wl)]   = '{id: id, beat: 0};
@@ -590,8 +956,9 @@ module tb_pc;
               row,
               c.col
               ));
-        id = slot_owner[issue.port][issue.slot];
-        check(id >= 0, "read issue for a slot with no read");
+        id = issue.rmw ? -1 : slot_owner[issue.port][issue.slot];
+        if (issue.valid && issue.rmw) rmw_read(s, issue, row, 1'b0);
+        else check(id >= 0, "read issue for a slot with no read");
         if (id >= 0) begin
           check(
               requests[id].bank == int'(c.bank) && requests[id].col == int'(c.col) &&
@@ -610,9 +977,7 @@ module tb_pc;
           bypass_account(id);
           retire(id);
           slot_owner[issue.port][issue.slot] = -1;
-          tag_in_flight++;
-          tag_return[cycle+return_delay] = tag_return.exists(cycle + return_delay) ?
-              tag_return[cycle+return_delay] + 1 : 1;
+          owe_credits(1'b0, return_cycle());
         end
       end
     end else begin
@@ -620,8 +985,9 @@ module tb_pc;
       if (issue.valid) begin
         int id;
         check(issue.fwd, "read issue without a column that is not forwarded");
-        id = slot_owner[issue.port][issue.slot];
-        check(id >= 0, "forwarded read for a slot with no read");
+        id = issue.rmw ? -1 : slot_owner[issue.port][issue.slot];
+        if (issue.rmw) rmw_read(s, issue, int'(issue.row), 1'b1);
+        else check(id >= 0, "forwarded read for a slot with no read");
         if (id >= 0) begin
           int source;
           source = requests[id].fwd_source;
@@ -636,14 +1002,7 @@ module tb_pc;
           retire(id);
           slot_owner[issue.port][issue.slot] = -1;
           column_log.push_back('{cycle: cycle, write: 0});
-          tag_in_flight++;
-          fwd_in_flight++;
-          if (fwd_in_flight > fwd_in_flight_max) fwd_in_flight_max = fwd_in_flight;
-          check(fwd_in_flight <= RR_FWD_DEPTH, "forwarded reads beyond the forward credit");
-          tag_return[cycle+return_delay] = tag_return.exists(cycle + return_delay) ?
-              tag_return[cycle+return_delay] + 1 : 1;
-          fwd_return[cycle+return_delay] = fwd_return.exists(cycle + return_delay) ?
-              fwd_return[cycle+return_delay] + 1 : 1;
+          owe_credits(1'b1, return_cycle());
         end
       end
     end
@@ -658,14 +1017,23 @@ module tb_pc;
         data_due_t due;
         logic [DFI_DATA_W-1:0] data;
         logic [DFI_MASK_W-1:0] mask;
+        logic [ECC_PHASE_WORDS-1:0] poison;
         due = data_due[ck];
         data_due.delete(ck);
-        data = requests[due.id].data[due.beat*DFI_DATA_W+:DFI_DATA_W];
-        mask = ~requests[due.id].strb[due.beat*DFI_MASK_W+:DFI_MASK_W];
+        data   = requests[due.id].bus_data[due.beat*DFI_DATA_W+:DFI_DATA_W];
+        mask   = requests[due.id].bus_mask[due.beat*DFI_MASK_W+:DFI_MASK_W];
+        poison = requests[due.id].bus_poison[due.beat*ECC_PHASE_WORDS+:ECC_PHASE_WORDS];
         check(seen_wrdata[k].en, $sformatf(
               "write %0d beat %0d missing at CK %0d", due.id, due.beat, ck));
         check(seen_wrdata[k].data == data && seen_wrdata[k].mask == mask, $sformatf(
               "write %0d beat %0d has wrong data or mask", due.id, due.beat));
+        check(seen_wrdata[k].poison == poison, $sformatf(
+              "write %0d beat %0d has poison %b, %b expected",
+              due.id,
+              due.beat,
+              seen_wrdata[k].poison,
+              poison
+              ));
       end else begin
         check(!seen_wrdata[k].en, $sformatf("write data at CK %0d with no write due", ck));
       end
@@ -690,6 +1058,43 @@ module tb_pc;
 
   always @(posedge clk) cfg_q <= cfg;
 
+  // RMW read lanes and the empty status follow the write lanes of the same cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(int'(pc_rd_lanes_taken) == rmw_lanes_driven, $sformatf(
+            "%0d read lanes taken by RMW reads, %0d partial or scrub writes inserted",
+            pc_rd_lanes_taken,
+            rmw_lanes_driven
+            ));
+      if ((wr_insert[0].valid && wr_insert[0].scrub) || (wr_insert[1].valid && wr_insert[1].scrub))
+        check(!pc_pwr_status.empty, "empty status with a scrub on an insert lane");
+
+      // An idle PC counts a host write from the cycle after its insert, because the arbiter
+      // that granted it is seen busy until then. A scrub counts at once.
+      if (cycle == lone_insert_cycle) begin
+        check(pc_pwr_status.empty == !lone_scrub, $sformatf(
+              "empty status %0b in the insert cycle of a lone %s on lane 1",
+              pc_pwr_status.empty,
+              lone_scrub ? "scrub" : "host write"
+              ));
+      end
+      if (cycle == lone_insert_cycle + 1) begin
+        check(!pc_pwr_status.empty, "empty status in the cycle after a lone insert on lane 1");
+      end
+    end
+  end
+
+  task automatic lone_insert(input bit scrub, input bit lane1);
+    int id;
+    run_cycles(30);
+    check(pc_pwr_status.empty, "empty status not set before a lone insert");
+    writes_from_lane1 = lane1;
+    id = scrub ? add_scrub(6, 9, 2) : add_port_write(1, 6, 9, 2, 1);
+    while (requests[id].insert_cycle < 0) run_cycles(1);
+    writes_from_lane1 = 0;
+    drain("lone insert");
+  endtask
+
   always @(negedge clk) begin
     if (rst_n) begin
       // The arbiter registers credits and its grants are registered again, so a freed entry
@@ -698,7 +1103,10 @@ module tb_pc;
       wq_free += int'(credit_q.wq_entries);
       even_free += int'(credit_q.wbuf_even);
       odd_free += int'(credit_q.wbuf_odd);
+      rmw_free += int'(credit_q.rmw_entries);
       credit_q = pc_queue_credit;
+      check(rmw_free + int'(credit_q.rmw_entries) <= RMW_ENTRIES, "RMW credit above the entries");
+      check(ecc_on || credit_q.rmw_entries == '0, "RMW credit with ECC off");
       check(
           rq_free + int'(credit_q.rq_entries) <= QUEUE_DEPTH &&
             wq_free + int'(credit_q.wq_entries) <= QUEUE_DEPTH,
@@ -721,6 +1129,8 @@ module tb_pc;
       hit_events += $countones(pc_events.hit);
       bypass_events += int'(pc_events.bypass);
       disable_events += int'(pc_events.policy_disable);
+      scrub_read_events += int'(pc_events.scrub_read);
+      scrub_wb_events += int'(pc_events.scrub_wb);
       refab_history = {refab_history[6:0], pc_refab_ready};
       mode_history = {mode_history[1:0], cfg_q.policy_mode};
       peer_refab_ready = refab_history[peer_delay];
@@ -740,9 +1150,24 @@ module tb_pc;
   task automatic drain(input string what);
     longint limit;
     limit = cycle + DRAIN_LIMIT;
-    while (unissued_count() != 0 && cycle < limit) @(negedge clk);
-    check(unissued_count() == 0, $sformatf("%s: %0d requests never issued", what, unissued_count()
+    while (pending_count() != 0 && cycle < limit) @(negedge clk);
+    check(pending_count() == 0, $sformatf("%s: %0d requests never issued", what, pending_count()));
+
+    // Silent writes have left once every credit is back
+    if (ecc_on) begin
+      while ((wq_free != QUEUE_DEPTH || rq_free != QUEUE_DEPTH || rmw_free != RMW_ENTRIES ||
+              fills.size() != 0) && cycle < limit) begin
+        @(negedge clk);
+      end
+      check(wq_free == QUEUE_DEPTH && rq_free == QUEUE_DEPTH && rmw_free == RMW_ENTRIES, $sformatf(
+            "%s: credits not back (write queue %0d, read queue %0d, RMW %0d)",
+            what,
+            wq_free,
+            rq_free,
+            rmw_free
           ));
+      while (open_writes.size() != 0) retire_silent(open_writes[0]);
+    end
     run_cycles(40);
     check(data_due.size() == 0, $sformatf("%s: %0d write beats never sent", what, data_due.size()));
   endtask
@@ -1241,6 +1666,82 @@ module tb_pc;
     finish_scenario();
   endtask
 
+  // ECC on: partial, full and empty writes, scrubs and reads on a few blocks, so that RMW reads
+  // forward, wait for older writes and reuse entries, with slow credits and old data.
+  task automatic test_ecc_rmw(input int seed_offset);
+    cfg = default_cfg();
+    cfg.ecc_enable = 1'b1;
+    cfg.timing.refi = 16'd3200;
+    cfg.bypass_limit = 4'd15;
+    start($sformatf("ecc_rmw_%0d", seed_offset));
+    ue_pct = 3;
+    ce_pct = 10;
+    fill_stall_pct = 30;
+    return_jitter = 8;
+    enable_refresh();
+    for (int round = 0; round < 90; round++) begin
+      int bank;
+      int row;
+      bank = $urandom_range(0, 3);
+      row  = $urandom_range(0, 1);
+      for (int i = 0; i < $urandom_range(2, 8); i++) begin
+        int kind;
+        int col;
+        kind = $urandom_range(0, 19);
+        col  = $urandom_range(0, 3);
+        if (kind < 6) void'(add_read($urandom_range(0, 3), bank, row, col));
+        else if (kind < 10) void'(add_port_write($urandom_range(0, 3), bank, row, col, 1));
+        else if (kind < 16) void'(add_partial_write($urandom_range(0, 3), bank, row, col));
+        else if (kind < 18) void'(add_empty_write($urandom_range(0, 3), bank, row, col));
+        else void'(add_scrub(bank, row, col));
+      end
+      // Stop inserting now and then, so that queued writes drain into DRAM reads
+      if (round % 30 == 29) run_cycles(150);
+      else run_cycles($urandom_range(1, 10));
+    end
+    drain("ecc_rmw");
+
+    $display(
+        "ecc_rmw: %0d RMW reads from the DRAM, %0d forwarded, %0d column writes, %0d silent, %0d scrub write-backs of %0d scrubs, %0d poisoned words",
+        rmw_dram_reads, rmw_fwd_reads, column_writes, silent_writes, scrub_writebacks, scrub_reads,
+        poisoned_words);
+    foreach (requests[k]) begin
+      if (needs_rmw(k)) begin
+        check(requests[k].rmw_entry >= 0 && requests[k].filled, $sformatf(
+              "write %0d never got its RMW read and old data", k));
+      end
+    end
+    check(scrub_read_events == scrub_reads && scrub_wb_events == scrub_writebacks, $sformatf(
+          "scrub events: %0d reads and %0d write-backs counted, %0d and %0d seen",
+          scrub_read_events,
+          scrub_wb_events,
+          scrub_reads,
+          scrub_writebacks
+          ));
+    foreach (block_ref[key]) begin
+      logic [AXI_DATA_W-1:0] stored;
+      stored = dram_data.exists(key) ? dram_data[key] : '0;
+      check(stored == block_ref[key], $sformatf("block %0h holds stale data after the drain", key));
+    end
+    check(rmw_dram_reads > 0 && rmw_fwd_reads > 0,
+          "RMW reads not seen both from the DRAM and forwarded");
+    check(silent_writes > 0 && scrub_writebacks > 0 && poisoned_words > 0,
+          "no silent write, scrub write-back or poisoned word");
+    check(pc_pwr_status.empty, "empty status not set after the drain");
+    finish_scenario();
+  endtask
+
+  // Empty status when one write or scrub enters an idle PC
+  task automatic test_empty_status();
+    cfg = default_cfg();
+    cfg.ecc_enable = 1'b1;
+    start("empty_status");
+    lone_insert(1'b0, 1'b1);
+    lone_insert(1'b1, 1'b1);
+    lone_insert(1'b1, 1'b0);
+    finish_scenario();
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -1276,6 +1777,9 @@ module tb_pc;
     test_random(1);
     test_random(2, 5);
     test_random(3, 2);
+    test_empty_status();
+    test_ecc_rmw(0);
+    test_ecc_rmw(1);
 
     $display("pc: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "pc: %0d errors", errors);
