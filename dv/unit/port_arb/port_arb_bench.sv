@@ -227,6 +227,7 @@ module port_arb_bench
       int granted_rmw;
       bit scrub_expected;
       bit split_pair;
+      bit ok;
       plain = $countones(req_valid & ~req_rmw);
       partial = $countones(req_valid & req_rmw);
       grantable = plain + ((partial < port_rmw_room) ? partial : port_rmw_room);
@@ -236,12 +237,13 @@ module port_arb_bench
 
       // Port grants: as many as credits and requests allow, with one exception. Two partial
       // writes ranked first and second with one RMW entry left give a single grant.
+      // The messages are formatted on a failure only, because these checks run every cycle.
       split_pair = !scrub_aged && port_rmw_room == 1 && partial >= 2;
-      check(granted <= grantable, $sformatf(
+      ok = granted == grantable || (split_pair && granted >= 1 && granted < grantable);
+      check(ok, ok ? "" : $sformatf(
             "%0d grants where credits and requests allow %0d", granted, grantable));
-      check(granted == grantable || (split_pair && granted >= 1), $sformatf(
-            "%0d grants where credits and requests allow %0d", granted, grantable));
-      check(granted_rmw <= port_rmw_room, $sformatf(
+      ok = granted_rmw <= port_rmw_room;
+      check(ok, ok ? "" : $sformatf(
             "%0d partial writes granted with %0d RMW entries for the ports",
             granted_rmw,
             port_rmw_room
@@ -250,7 +252,8 @@ module port_arb_bench
       // Scrub: after the ports, with a lane, a queue entry and an RMW entry left over
       scrub_expected = IS_WRITE && cfg.ecc_enable && scrub_req.valid && !arb_hold &&
           granted < INSERT_LANES && credit_entries > granted && credit_rmw > granted_rmw;
-      check(arb_scrub_grant == scrub_expected, $sformatf(
+      ok = arb_scrub_grant == scrub_expected;
+      check(ok, ok ? "" : $sformatf(
             "scrub grant %0b, expected %0b (%0d port grants, %0d entries, %0d RMW entries, %0d lost)",
             arb_scrub_grant,
             scrub_expected,
@@ -259,8 +262,7 @@ module port_arb_bench
             credit_rmw,
             scrub_lost
             ));
-      check(arb_rmw_wait == rmw_wait_expected, $sformatf(
-            "arb_rmw_wait %0b, expected %0b", arb_rmw_wait, rmw_wait_expected));
+      check(arb_rmw_wait == rmw_wait_expected, "arb_rmw_wait differs from a partial write or scrub without an RMW entry");
 
       if (arb_scrub_grant) begin
         scrub_grants++;
@@ -337,13 +339,16 @@ module port_arb_bench
                 "lane %0d scrub payload is not the granted block", l));
           entries_used++;
         end else if (arb_lane_valid[l]) begin
-          check(arb_lane_payload[l][PAYLOAD_W-1-:PORT_W] == arb_lane_port[l], $sformatf(
+          bit ok;
+          ok = arb_lane_payload[l][PAYLOAD_W-1-:PORT_W] == arb_lane_port[l];
+          check(ok, ok ? "" : $sformatf(
                 "lane %0d payload of port %0d on port %0d",
                 l,
                 arb_lane_payload[l][PAYLOAD_W-1-:PORT_W],
                 arb_lane_port[l]
                 ));
-          check(arb_lane_payload[l][SEQ_W-1:0] == expect_seq[arb_lane_port[l]], $sformatf(
+          ok = arb_lane_payload[l][SEQ_W-1:0] == expect_seq[arb_lane_port[l]];
+          check(ok, ok ? "" : $sformatf(
                 "port %0d access %0d inserted, %0d expected",
                 arb_lane_port[l],
                 arb_lane_payload[l][SEQ_W-1:0],
@@ -365,8 +370,7 @@ module port_arb_bench
       rmw_lanes += int'(arb_lanes_taken);
       check(entries_used <= QUEUE_DEPTH, $sformatf("%0d queue entries in use", entries_used));
       if (!IS_WRITE && cfg.ecc_enable) begin
-        check(host_used <= HOST_READ_MAX, $sformatf(
-              "%0d host reads in the read queue with ECC on", host_used));
+        check(host_used <= HOST_READ_MAX, "more host reads in the read queue than ECC allows");
       end
 
       if (IS_WRITE) begin
@@ -375,7 +379,7 @@ module port_arb_bench
         check(even_used <= WBUF_SLOTS / 2, $sformatf("%0d even slots in use", even_used));
         check(odd_used <= WBUF_SLOTS / 2, $sformatf("%0d odd slots in use", odd_used));
         rmw_used += $countones(arb_grant & req_rmw) + int'(arb_scrub_grant);
-        check(rmw_used <= RMW_ENTRIES, $sformatf("%0d RMW entries in use", rmw_used));
+        check(rmw_used <= RMW_ENTRIES, "more RMW entries in use than there are");
         rmw_free = chance(rmw_return_pct) ? $urandom_range(2, 1) : 0;
         if (rmw_free > rmw_used) rmw_free = rmw_used;
       end else begin
