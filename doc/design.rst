@@ -691,6 +691,22 @@ the same-cycle lane cases (M7, M8, M11), RMW reads and writes inserted in the cy
 issues (M9, M10), a no-strobe write between a full write and a read (R24), clean and corrected
 scrubs, the lane order of RMW and host reads, and random rounds of every write class on two blocks.
 It checks the RMW lanes, each RMW read's lookup, the ready and completion bits of every entry, the
-read queue order and the issue payloads. The other unit testbenches run with ECC off and are
-unchanged in what they check.
+read queue order and the issue payloads.
+
+``dv/unit/port_arb`` runs both arbiters with ECC off and on, and checks every cycle against its own
+count of queue entries, write-buffer slots and RMW entries. It expects as many port grants as the
+credits and requests allow, with a partial write counted only while an RMW entry is free, host
+reads stopped with 8 read-queue entries left after the RMW reads of the next cycle, and the scrub
+granted exactly when fewer than two port writes are granted and a queue entry and an RMW entry
+are left. A scrub that has lost 8 granting cycles takes one port grant's place. With ECC off the
+scrub requests that it drives must change nothing.
+
+``dv/unit/pc`` adds ``empty_status`` and two random ECC scenarios (``ecc_rmw_0`` and ``ecc_rmw_1``)
+with full, partial and empty writes, scrubs and reads on 32 blocks. The testbench stands in for the
+read return and gives back the old data of each RMW read after a random delay, with random CE and
+UE flags. It keeps a reference copy of each block in insert order and checks every column write
+against it, with the poison bits. It also checks that an RMW read reaches the DRAM only after the
+older writes to its block or forwards from a full one, that writes with no strobes and clean
+scrubs never reach the DFI, the RMW read lanes, the scrub event counts and the final DRAM
+contents. The other unit testbenches run with ECC off.
 
