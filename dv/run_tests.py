@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import hashlib
 import json
 import os
 import re
@@ -24,6 +25,7 @@ LOGS = BUILD / "logs"
 # Wall-clock limits against a hung build or run. Builds and runs share the cores, so a unit gets
 # the limits of the top level.
 UNIT_BUILD_TIMEOUT_S = 2400
+UNIT_SIM_TIMEOUT_S = 900  # compile and run of one seed in the simulator
 TOP_BUILD_TIMEOUT_S = 2400
 UNIT_RUN_TIMEOUT_S = 300
 TOP_RUN_TIMEOUT_S = 300
@@ -32,6 +34,10 @@ VERILATOR_JOBS = "1"  # a unit build runs beside other jobs, and one file takes 
 TIMES = LOGS / "times.json"
 STEPS = LOGS / "steps.json"  # wall and CPU seconds of every build and run of the last call
 RESULTS = LOGS / "results.json"  # outcome and binary of every test run, for the planted faults
+
+# The simulator compiles and runs a unit testbench in one step, so the unit tests have no build.
+# Verilator builds them instead with --verilator-units.
+UNIT_SIM = ROOT / "tools" / "unit_sim.sh"
 
 # Unit testbenches run for seconds, so their C++ is built with little optimisation to save build
 # time, and Verilator splits its long functions, because clang takes far longer on one long
@@ -61,20 +67,6 @@ UNIT_GROUPS = "2"
 CCACHE = shutil.which("ccache")
 UNIT_CACHE = "OBJCACHE=ccache" if CCACHE else ""
 
-# A unit whose planted faults run in CI is built file by file and without a precompiled header,
-# which the copies of the planted faults cannot share. A faulty copy then finds in the cache every
-# file of this build that its fault leaves unchanged. On unit/axi_port a fault changed one file of
-# 26, and its copy took 19 s of CPU against 148 s for the grouped build, while the build of the
-# unchanged unit took 277 s.
-MUTANT_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
-MUTANT_TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-fsyntax-only"
-
-# Without the precompiled header every file parses the model headers again, which took clang
-# 4.4 s of CPU per file on unit/pc. Such a build writes files four times the default size, so it
-# has a quarter of the files.
-NO_PCH_SPLIT = ["--output-split", "80000"]
-
 # Verilator writes its headers just before it compiles them, and the cache would pass over every
 # precompiled header as too new. Clang must also leave the time out of the precompiled header,
 # or it refuses one that the cache put back.
@@ -97,6 +89,7 @@ class Test:
         self.build_key = build_key
         self.command = command
         self.summary = None  # regex the output must match with zero errors
+        self.sources = None  # files whose contents identify a unit test run without a build
 
     @property
     def label(self):
@@ -203,31 +196,31 @@ def run_logged(command, log_path, timeout, usage=None):
     return status, output
 
 
-def mutant_units():
-    """Unit tests of CI that catch at least one planted fault of the table."""
-    tests = set()
-    if MUTANT_TABLE.exists():
-        for line in MUTANT_TABLE.read_text().splitlines():
-            fields = line.split("\t")
-            if not line.startswith("#") and len(fields) > 8:
-                tests.add(fields[8])
-    return tests & set(read_lines(MUTANT_UNITS))
-
-
-def unit_tests(extra_flags, regress=False):
+def unit_tests(extra_flags, regress=False, verilator=False):
     """One test per unit testbench folder and seed; returns (tests, builds). Without regress
-    only the first seed of each unit runs."""
+    only the first seed of each unit runs. The tests run in the simulator and have no build,
+    unless verilator is set."""
     tests, builds = [], {}
     if not UNIT_DIR.is_dir():
         return tests, builds
-    shared = mutant_units() if CCACHE else set()
     for folder in sorted(p for p in UNIT_DIR.iterdir() if p.is_dir()):
         name = folder.name
         files = folder / "files.f"
-        mdir = BUILD / "unit" / name
         key = f"unit/{name}"
-        groups, pch, split = (("0", NO_PCH, NO_PCH_SPLIT) if key in shared
-                              else (UNIT_GROUPS, "", []))
+        seeds = read_lines(folder / "seeds.txt") or ["1"]
+        if not regress:
+            seeds = seeds[:1]
+        summary = re.compile(rf"^{re.escape(name)}: (\d+) checks, (\d+) errors", re.MULTILINE)
+        if not verilator:
+            sources = [UNIT_SIM, files] + [ROOT / line for line in read_lines(files)]
+            for seed in seeds:
+                command = ["sh", str(UNIT_SIM), str(ROOT), name, seed, str(UNIT_SIM_TIMEOUT_S)]
+                test = Test(key, seed, None, command, UNIT_SIM_TIMEOUT_S + 60)
+                test.summary = summary
+                test.sources = sources
+                tests.append(test)
+            continue
+        mdir = BUILD / "unit" / name
         opt = UNIT_NO_OPT if name in UNOPTIMISED_UNITS else UNIT_OPT
         builds[key] = (
             [
@@ -238,11 +231,10 @@ def unit_tests(extra_flags, regress=False):
                 "-j",
                 VERILATOR_JOBS,
                 "--output-groups",
-                groups,
+                UNIT_GROUPS,
                 *UNIT_SPLIT,
-                *split,
                 "-MAKEFLAGS",
-                " ".join(filter(None, [opt, UNIT_CXX, UNIT_CACHE, pch])),
+                " ".join(filter(None, [opt, UNIT_CXX, UNIT_CACHE])),
                 *UNIT_CFLAGS,
                 *extra_flags,
                 "-f",
@@ -255,16 +247,11 @@ def unit_tests(extra_flags, regress=False):
             if files.exists()
             else None
         )
-        seeds = read_lines(folder / "seeds.txt") or ["1"]
-        if not regress:
-            seeds = seeds[:1]
         for seed in seeds:
             test = Test(
                 key, seed, key, [str(mdir / f"Vtb_{name}"), f"+seed={seed}"], UNIT_RUN_TIMEOUT_S
             )
-            test.summary = re.compile(
-                rf"^{re.escape(name)}: (\d+) checks, (\d+) errors", re.MULTILINE
-            )
+            test.summary = summary
             tests.append(test)
     return tests, builds
 
@@ -321,10 +308,33 @@ def cache_counts():
 
 def binary_stamp(test):
     """Modification time of the test's binary, which ties a recorded outcome to one build."""
+    if test.sources is not None:
+        return None
     try:
         return Path(test.command[0]).stat().st_mtime_ns
     except OSError:
         return None
+
+
+def sources_stamp(test):
+    """Digest of the files that a unit test without a build reads, or None for other tests."""
+    if test.sources is None:
+        return None
+    digest = hashlib.sha256()
+    for path in test.sources:
+        digest.update(str(path.relative_to(ROOT)).encode() + b"\0")
+        try:
+            digest.update(path.read_bytes())
+        except OSError:
+            digest.update(b"missing")
+    return digest.hexdigest()
+
+
+def record(test, outcome):
+    """Entry of results.json for one run."""
+    if test.sources is not None:
+        return {"outcome": outcome, "sources": sources_stamp(test)}
+    return {"outcome": outcome, "binary": binary_stamp(test)}
 
 
 def build_log(key):
@@ -367,6 +377,8 @@ def main():
     parser.add_argument("--build", metavar="DIR", help="build folder (default build)")
     parser.add_argument("--regress", action="store_true",
                         help="also run the further seeds of the units and of the regression list")
+    parser.add_argument("--verilator-units", action="store_true",
+                        help="build and run the unit testbenches with Verilator")
     parser.add_argument("--seeds", metavar="FIRST-LAST",
                         help="run each selected top-level test on these seeds instead of the list's")
     args = parser.parse_args()
@@ -391,7 +403,7 @@ def main():
         data = BUILD / "data"
         data.mkdir(parents=True, exist_ok=True)
         top_flags = extra_flags + COVERAGE_FLAGS + [str(path) for path in COVERAGE_TOP]
-    unit, unit_builds = unit_tests(extra_flags, args.regress)
+    unit, unit_builds = unit_tests(extra_flags, args.regress, args.verilator_units)
     top, top_builds = top_tests(top_flags, jobs, args.regress)
     tests = [t for t in unit + top if args.filter in t.name and args.only in ("", t.name)]
     if args.seeds:
@@ -431,7 +443,7 @@ def main():
     # takes longest, and then the tests of finished builds, longest first by the times of the last
     # run. Tests so start while the other builds go on, and no core waits for the slowest build.
     build_failure = {}
-    keys = sorted({t.build_key for t in tests}, key=lambda k: (k != "top", k))
+    keys = sorted({t.build_key for t in tests if t.build_key}, key=lambda k: (k != "top", k))
     for key in keys:
         if builds[key] is None:
             build_failure[key] = "no build description (files.f or tb.mk) found"
@@ -439,7 +451,7 @@ def main():
     order = sorted(tests, key=lambda t: -times.get(t.label, TOP_RUN_TIMEOUT_S))
     waiting = [k for k in keys if builds[k] is not None]
     building = set()
-    ready = [t for t in order if t.build_key in build_failure]
+    ready = [t for t in order if t.build_key in build_failure or not t.build_key]
     state = threading.Condition()
     counts = {"passed": 0, "failed": 0, "known": 0}
     results = {}
@@ -482,8 +494,7 @@ def main():
         if test.build_key not in build_failure:
             times[test.label] = round(seconds, 1)
             steps.append((seconds, cpu, f"run {test.label}"))
-        results[test.label] = {"outcome": "pass" if reason is None else "fail",
-                               "binary": binary_stamp(test)}
+        results[test.label] = record(test, "pass" if reason is None else "fail")
         issue = known_reason(known, test)
         if reason is None:
             counts["passed"] += 1

@@ -23,11 +23,11 @@ CORES = len(os.sched_getaffinity(0))
 TOP_BUILD = threading.Lock()  # one top harness build at a time
 COPIES = None  # folder of every copy, set from --build
 
-# The copies are built through the compiler cache without a precompiled header. A cached header
-# would name the files of the copy that made it, which may be gone or hold another fault. Without
-# one, no compile reads a file of another copy, and a cached object is found only for the same
-# preprocessed source and flags. The syntax check stands in for the header's build rule. The
-# units of CI are built so in make test as well, and their objects are found by the copies.
+# The top harness of a copy is built through the compiler cache without a precompiled header. A
+# cached header would name the files of the copy that made it, which may be gone or hold another
+# fault. Without one, no compile reads a file of another copy, and a cached object is found only
+# for the same preprocessed source and flags. The syntax check stands in for the header's build
+# rule. Unit testbenches have no build, because the simulator compiles them on each run.
 NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-fsyntax-only"
 
 
@@ -156,6 +156,8 @@ def run_test(tree, test_name, jobs, reference=None, times=None):
     if not tests:
         return "no-test"
     key = tests[0].build_key
+    if key is None:
+        return run_seeds(runner, tests, reference, times)
     if builds.get(key) is None:
         return "build-error"
     (runner.BUILD / key).parent.mkdir(parents=True, exist_ok=True)
@@ -197,7 +199,9 @@ def run_seeds(runner, tests, reference, times):
         if status == FIRST_ERROR:
             seeds[test.seed] = "fail"
             break
-        if status == -1 and "timeout after" in output:
+        if status == NO_COMPILE and "did not compile" in output:
+            return "build-error"
+        if status in (-1, SIM_TIMEOUT) and "timeout after" in output:
             seeds[test.seed] = "timeout"
         else:
             seeds[test.seed] = "pass" if runner.judge(test, status, output) is None else "fail"
@@ -213,13 +217,24 @@ def run_seeds(runner, tests, reference, times):
 FIRST_ERROR = -2
 ERROR_LINE = re.compile(r"\bERROR\b")
 
+# Exit statuses of the unit simulation script for a bench that did not compile and for a run past
+# its limit
+NO_COMPILE = 2
+SIM_TIMEOUT = 124
+
 
 def run_to_first_error(runner, test, log):
     """(status, output) of a unit test on a faulty copy; the status is FIRST_ERROR where the run
     was stopped at its first failing check."""
     log.parent.mkdir(parents=True, exist_ok=True)
+
+    # The run is killed at its first error, so its scratch files are kept in the copy's build
+    # folder, which goes with the copy.
+    scratch = runner.BUILD / "tmp"
+    scratch.mkdir(parents=True, exist_ok=True)
     process = subprocess.Popen(test.command, cwd=runner.ROOT, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, errors="replace")
+                               stderr=subprocess.STDOUT, text=True, errors="replace",
+                               env={**os.environ, "TMPDIR": str(scratch)})
     expired = threading.Event()
 
     def expire():
@@ -251,40 +266,11 @@ def run_to_first_error(runner, test, log):
     return status, output
 
 
-def current_build(folder, name):
-    """True where the unit testbench in folder was built from the sources as they are now.
-    Verilator records the size and modification time of every file it read, and each must be
-    unchanged, and the binary must be linked after that record was written."""
-    record = folder / f"Vtb_{name}__verFiles.dat"
-    binary = folder / f"Vtb_{name}"
-    if not record.is_file() or not binary.is_file():
-        return False
-    if binary.stat().st_mtime_ns < record.stat().st_mtime_ns:
-        return False
-    sources = 0
-    for line in record.read_text().splitlines():
-        fields = line.split()
-        if not fields or fields[0] != "S":
-            continue
-        path = Path(line.rsplit('"', 2)[-2])
-        path = path if path.is_absolute() else ROOT / path
-        size, mtime_ns = int(fields[1]), int(fields[5]) * 1_000_000_000 + int(fields[6])
-        try:
-            now = path.stat()
-        except OSError:
-            return False
-        if now.st_size != size or now.st_mtime_ns != mtime_ns:
-            return False
-        sources += 1
-    return sources > 0
-
-
 class ReusedBaseline:
-    """Seeds of a unit test on the unit build of an earlier make test in the folder reuse, found
-    one at a time as the faulty copies ask for them. Most faults are caught on the first seed, so
-    the later seeds of a baseline run only for a fault that the first one misses. The first seed
-    ran in make test on the same build, and its outcome there is taken where it names this
-    binary."""
+    """Seeds of a unit test on the unchanged tree, found one at a time as the faulty copies ask
+    for them. Most faults are caught on the first seed, so the later seeds of a baseline run only
+    for a fault that the first one misses. The first seed ran in the earlier make test whose logs
+    are in the folder reuse, and its outcome there is taken where it names the same sources."""
 
     def __init__(self, test_name, jobs, reuse):
         self.name = test_name
@@ -299,10 +285,8 @@ class ReusedBaseline:
         self.recorded = json.loads(results.read_text()) if results.exists() else {}
 
     @staticmethod
-    def usable(test_name, reuse):
-        """True where the unit build of test_name in reuse is current."""
-        return (test_name.startswith("unit/")
-                and current_build(reuse / test_name, test_name.split("/", 1)[1]))
+    def usable(test_name):
+        return test_name.startswith("unit/")
 
     def get(self, seed):
         if seed not in self.locks:
@@ -311,7 +295,8 @@ class ReusedBaseline:
             if seed not in self.known:
                 test = self.tests[seed]
                 entry = self.recorded.get(test.label)
-                if isinstance(entry, dict) and entry.get("binary") == self.runner.binary_stamp(test):
+                stamp = self.runner.sources_stamp(test)
+                if isinstance(entry, dict) and stamp and entry.get("sources") == stamp:
                     self.known[seed] = entry["outcome"]
                     source = "recorded by make test"
                 else:
@@ -404,8 +389,8 @@ def main():
     parser.add_argument("--revision", help="copy this commit instead of the working tree")
     parser.add_argument("--build-timeout", type=int, default=0, help="seconds a build may take")
     parser.add_argument("--reuse", metavar="DIR",
-                        help="run the baselines of unit tests on the current unit builds of an "
-                        "earlier make test in DIR, where there are any")
+                        help="take the first seeds of the unit test baselines from an earlier "
+                        "make test in DIR, where its sources are unchanged")
     parser.add_argument("--test", help="run the selected rows against this test instead of "
                         "their own, to time another test (never recorded)")
     args = parser.parse_args()
@@ -458,10 +443,12 @@ def main():
     references = {}
     times = {row["id"]: {} for row in selected}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        reuse = (ROOT / args.reuse).resolve() if args.reuse and not args.revision else None
+        # A unit test's baseline runs on the tree itself, which is what the copies are made from
+        # unless a revision is given.
+        reuse = (ROOT / args.reuse).resolve() if args.reuse else build / "baseline"
         pending = {}
         for name in sorted({row["test"] for row in selected}):
-            if reuse is not None and ReusedBaseline.usable(name, reuse):
+            if not args.revision and ReusedBaseline.usable(name):
                 references[name] = ReusedBaseline(name, args.jobs, reuse)
                 for row in selected:
                     if row["test"] == name:
