@@ -17,7 +17,7 @@ trap 'rm -rf "$work"' EXIT
 # Registers start from unknown values in four states, and the seed sets the stimulus. -initreg
 # only reaches the tables of user primitives, and --two-state is still a trial of the simulator.
 {
-  timeout "$limit" poppy sim -f "dv/unit/$bench/files.f" --top "tb_$bench" --seed "$seed" \
+  timeout "$limit" "${POPPY:-poppy}" sim -f "dv/unit/$bench/files.f" --top "tb_$bench" --seed "$seed" \
     "+seed=$seed" --threads 1 --build-threads 1 --status "$work/status" --status-ended 2>&1
   echo $? > "$work/code"
 } | tee "$work/log"
