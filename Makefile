@@ -53,11 +53,13 @@ lint-slang-checkers:
 
 # TESTS
 test:
+	$(UNIT_SIM_CHECK)
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage $(BUILD)/cov --vflags "$(TB_VFLAGS)"
 
 # REGRESSION
 # Every unit seed and the further seeds of dv/tests/regress.txt, without coverage counters.
 regress:
+	$(UNIT_SIM_CHECK)
 	$(PYTHON) dv/run_tests.py --regress --jobs $(JOBS) --build $(BUILD)/regress --vflags "$(TB_VFLAGS)"
 
 # ELABORATION
@@ -82,6 +84,7 @@ formal:
 # first seed's outcome there is reused, and a later seed runs on that build only for a fault that
 # the earlier seeds did not catch.
 mutants:
+	$(UNIT_SIM_CHECK)
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --parallel $(JOBS) --jobs 1 --reuse $(BUILD)/cov
 
 # COVERAGE
