@@ -33,7 +33,7 @@ CORES = len(os.sched_getaffinity(0))
 VERILATOR_JOBS = "1"  # a unit build runs beside other jobs, and one file takes most of its time
 TIMES = LOGS / "times.json"
 STEPS = LOGS / "steps.json"  # wall and CPU seconds of every build and run of the last call
-RESULTS = LOGS / "results.json"  # outcome and binary of every test run, for the planted faults
+RESULTS = LOGS / "results.json"  # outcome and build or sources of every run, for the faults
 
 # The simulator compiles and runs a unit testbench in one step, so the unit tests have no build.
 # Verilator builds them instead with --verilator-units.
@@ -308,8 +308,6 @@ def cache_counts():
 
 def binary_stamp(test):
     """Modification time of the test's binary, which ties a recorded outcome to one build."""
-    if test.sources is not None:
-        return None
     try:
         return Path(test.command[0]).stat().st_mtime_ns
     except OSError:
