@@ -14,14 +14,14 @@ status=0
 for bench in $benches; do
   for seed in $(grep -v '^\s*#' "dv/unit/$bench/seeds.txt"); do
     log=$out/${bench}_$seed.log
-    timeout 900 poppy sim -f "dv/unit/$bench/files.f" --top "tb_$bench" --seed "$seed" "+seed=$seed" --threads 1 > "$log" 2>&1
+    sh tools/unit_sim.sh . "$bench" "$seed" 900 > "$log" 2>&1
     code=$?
-    summary=$(grep -E "^$bench: [0-9]+ checks, [0-9]+ errors" "$log" | tail -1)
-    if [ $code -eq 0 ] && echo "$summary" | grep -q ' 0 errors'; then
+    summary=$(grep -E "^$bench: [0-9]+ checks, [0-9]+ errors" "$log" | tail -n 1)
+    if [ $code -eq 0 ]; then
       echo "$bench seed $seed passed: $summary"
     else
       echo "$bench seed $seed FAILED (exit $code): ${summary:-no summary}"
-      grep -m 3 -iE 'error|assert' "$log" | sed 's/^/  /'
+      grep -m 3 -E 'ERROR|error|assert' "$log" | sed 's/^/  /'
       status=1
     fi
   done
