@@ -35,6 +35,6 @@ PNR_PAYLOAD_port_arb_read := arb_lane_payload
 PNR_PAYLOAD_port_arb_write := arb_lane_payload
 PNR_PAYLOAD_sbm_dfi_mux := dfi_wrdata dfi_wrdata_mask mux_rddata
 PNR_PAYLOAD_sbm_regs := apb_prdata
-PNR_PAYLOAD_write_queue := wq_view wq_issue wq_raw_resp wq_wbuf_data wq_wbuf_strb
+PNR_PAYLOAD_write_queue := wq_view wq_issue wq_raw_resp wq_wbuf_data wq_wbuf_strb wq_rmw_insert
 PNR_PAYLOAD_sbm_read_queue := rq_view rq_issue
 PNR_PAYLOAD_sbm_read_return_pc := ram_wr_slot ram_wr_data rr_fill_data rr_fill_err rr_rmw_fill
