@@ -292,7 +292,8 @@ module sbm_pc
   assign pc_pwr_status = '{
           empty: rq_count == '0 && wq_count == '0 && sched_pipe_empty && !scrub_inserting,
           closed: sched_closed,
-          refresh_due: refresh_due
+          refresh_due: refresh_due,
+          rh_busy: 1'b0
       };
 
   assign pc_events = '{
@@ -303,7 +304,9 @@ module sbm_pc
           hold_pre: sched_hold_pre_event,
           busy_phases: sched_busy_phases,
           scrub_read: sched_scrub_read,
-          scrub_wb: sched_scrub_wb
+          scrub_wb: sched_scrub_wb,
+          rfm: 1'b0,
+          rh_overflow: 1'b0
       };
 
 endmodule

@@ -69,6 +69,11 @@ package sbm_pkg;
   localparam int unsigned SCRUB_OWED_MAX = 16;  // due scrubs a pseudo-channel can owe
   localparam int unsigned SCRUB_OWED_W = $clog2(SCRUB_OWED_MAX + 1);
 
+  localparam int unsigned RH_ENTRIES = 64;  // tracked rows per bank
+  localparam int unsigned RH_IDX_W = $clog2(RH_ENTRIES);
+  localparam int unsigned RH_COUNT_W = 14;  // activate counts and RH_THRESHOLD
+  localparam int unsigned RH_WINDOW_W = 16;  // RH_WINDOW, in tREFI
+
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
@@ -94,7 +99,8 @@ package sbm_pkg;
     ROW_PDE   = 4'd7,
     ROW_PDX   = 4'd8,
     ROW_SRE   = 4'd9,
-    ROW_SRX   = 4'd10
+    ROW_SRX   = 4'd10,
+    ROW_RFM   = 4'd11
   } row_cmd_e;
 
   typedef enum logic [1:0] {
@@ -329,6 +335,14 @@ package sbm_pkg;
     bank_mask_t bank_mask;  // one-hot copy of bank
   } ref_req_t;
 
+  // Mitigation owed by the row-hammer tracker, one bank at a time
+  typedef struct packed {
+    logic valid;
+    bank_t bank;
+    bank_mask_t bank_mask;  // one-hot copy of bank
+    row_t row;  // aggressor row named by the RFM
+  } rfm_req_t;
+
   // EVENTS FOR THE COUNTERS
   typedef struct packed {
     bank_mask_t act;  // ACT issued to the bank
@@ -339,6 +353,8 @@ package sbm_pkg;
     logic [2:0] busy_phases;  // DFI data phases of this pseudo-channel carrying data
     logic [1:0] scrub_read;  // RMW reads of scrub writes issued this cycle
     logic [1:0] scrub_wb;  // scrub write-backs issued this cycle
+    logic rfm;  // RFM issued
+    logic rh_overflow;  // the spillover count of a bank reached RH_THRESHOLD - 1
   } pc_event_t;
 
   // SEC-DED CODE
@@ -445,6 +461,12 @@ package sbm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h254;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ECC_BASE = 12'h260;  // per PC: CE, UE, scrub, write-back; stride 16
 
+  localparam logic [APB_ADDR_W-1:0] REG_RH_CTRL = 12'h280;
+  localparam logic [APB_ADDR_W-1:0] REG_RH_THRESHOLD = 12'h284;
+  localparam logic [APB_ADDR_W-1:0] REG_RH_WINDOW = 12'h288;
+  localparam logic [APB_ADDR_W-1:0] REG_RH_STATUS = 12'h28C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RH_BASE = 12'h290;  // per PC: RFM, overflow; stride 8
+
   localparam logic [31:0] SBM_ID_VALUE = 32'h5342_0100;
 
   // TIMING SET
@@ -471,10 +493,11 @@ package sbm_pkg;
     T_XP    = 5'd19,
     T_XS    = 5'd20,
     T_CKE   = 5'd21,
-    T_MRD   = 5'd22
+    T_MRD   = 5'd22,
+    T_RFM   = 5'd23
   } timing_e;
 
-  localparam int unsigned NUM_TIMING = 23;
+  localparam int unsigned NUM_TIMING = 24;
 
   typedef struct packed {
     logic [T_W-1:0] rcd;
@@ -500,6 +523,7 @@ package sbm_pkg;
     logic [TLONG_W-1:0] xs;
     logic [T_W-1:0] cke;
     logic [T_W-1:0] mrd;
+    logic [TLONG_W-1:0] rfm;
   } timing_t;
 
   // Default timing set, in CK of 1.44 GHz
@@ -526,7 +550,8 @@ package sbm_pkg;
       xp: 8'd12,
       xs: 10'd520,
       cke: 8'd8,
-      mrd: 8'd12
+      mrd: 8'd12,
+      rfm: 10'd230
   };
 
   // ADDRESS MAP
@@ -615,6 +640,9 @@ package sbm_pkg;
     logic sr_request;
     logic ecc_enable;
     logic [SCRUB_INTERVAL_W-1:0] scrub_interval;  // 0: patrol scrub off
+    logic rh_enable;
+    logic [RH_COUNT_W-1:0] rh_threshold;
+    logic [RH_WINDOW_W-1:0] rh_window;
   } cfg_t;
 
   localparam logic [BYPASS_W-1:0] BYPASS_LIMIT_DEFAULT = 4'd8;
@@ -628,6 +656,11 @@ package sbm_pkg;
   localparam logic [REF_DEBT_W-1:0] REF_PULLIN_DEFAULT = 5'd4;
   localparam logic [15:0] PD_IDLE_DEFAULT = 16'd256;
 
+  // The default threshold meets the sizing rule for the default timing set and window
+  localparam logic [RH_COUNT_W-1:0] RH_THRESHOLD_DEFAULT = 14'd10500;
+  localparam logic [RH_COUNT_W-1:0] RH_THRESHOLD_MIN = 14'd2;
+  localparam logic [RH_WINDOW_W-1:0] RH_WINDOW_DEFAULT = 16'd8192;
+
   // INIT, POWER AND PSEUDO-CHANNEL CONTROL
   typedef struct packed {
     logic hold;  // pick no new column or ACT; refresh and closing go on
@@ -640,6 +673,7 @@ package sbm_pkg;
     logic empty;  // both queues empty and nothing in flight
     logic closed;  // every bank precharged, precharge and column timing satisfied
     logic refresh_due;  // refresh wants the DRAM out of power-down
+    logic rh_busy;  // a mitigation is owed or an ACT is in the tracker pipeline
   } pc_pwr_status_t;
 
 endpackage
