@@ -67,7 +67,7 @@ Port                                           Width        Dir     Meaning
 ``rst_n``                                      1            in      Asynchronous reset, active low
 ``init_auto_start``                            1            in      High after reset starts initialization without a register write
 ``ecc_enable``                                 1            in      Static, reset value of ECC_CTRL.EN (see SEC-DED)
-``irq``                                        1            out     ECC interrupt, high while an enabled ECC_STATUS bit is set
+``irq``                                        1            out     Interrupt, high while an enabled ECC_STATUS or RH_STATUS bit is set
 ``axi_aw{valid,ready}``                        4 x 1        in/out  Write address handshake
 ``axi_awid``                                   4 x 6        in      Write ID
 ``axi_awaddr``                                 4 x 32       in      Byte address of the first beat
@@ -110,7 +110,7 @@ Port                                           Width        Dir     Meaning
 ``dfi_init_complete``                          1            in      PHY initialized
 ``dfi_row_cmd``                                4 x 4        out     Row command per phase (row_cmd_e)
 ``dfi_row_bank``                               4 x 4        out     Bank {bank group, bank} of a row command, mode register number for MRS
-``dfi_row_addr``                               4 x 15       out     Row for ACT, opcode for MRS
+``dfi_row_addr``                               4 x 15       out     Row for ACT and RFM, opcode for MRS
 ``dfi_col_cmd``                                4 x 2        out     Column command per phase (col_cmd_e)
 ``dfi_col_bank``                               4 x 4        out     Bank {bank group, bank} of a column command
 ``dfi_col_addr``                               4 x 5        out     Column, in units of 32 bytes
@@ -169,9 +169,10 @@ Command encodings
    ROW_PDX    8                                       Power-down exit (channel)
    ROW_SRE    9                                       Self-refresh entry (channel)
    ROW_SRX    10                                      Self-refresh exit (channel)
+   ROW_RFM    11     bank, row                        Refresh management of an idle bank around the named row
    =========  =====  ===============================  =======================================================
 
-Values 11 to 15 are never driven.
+Values 12 to 15 are never driven.
 
 .. table:: Column commands (``col_cmd_e``)
 
@@ -241,7 +242,7 @@ Apart from the PDE or SRE command in the cycle where it falls, every slot of eve
 ``dfi_wrdata_en`` is low while ``dfi_cke`` is low.
 
 Power-down and self-refresh are entered only with every bank of both pseudo-channels idle (precharged
-with tRP met, no refresh in progress) and no write data or read data outstanding. A power-down
+with tRP met, no refresh or RFM in progress) and no write data or read data outstanding. A power-down
 requested with pages open first closes them. The DRAM model flags:
 
 - PDE or SRE with a bank open or precharging, a refresh in progress or data outstanding,
@@ -266,15 +267,15 @@ A bank is in one of four states:
 ===========  ====================================================================================
 State        Meaning
 ===========  ====================================================================================
-Idle         Precharged. ACT, REFPB, and (with every bank idle) REFAB, MRS, PDE and SRE are legal
+Idle         Precharged. ACT, REFPB, RFM, and (with every bank idle) REFAB, MRS, PDE and SRE are legal
 Active(row)  Row open. RD, WR (to that row) and PRE are legal once their timing is met
 Precharging  After PRE, PREA or an auto-precharge, until tRP has passed, then Idle
-Refreshing   After REFPB (tRFCpb) or REFAB (tRFCab), then Idle
+Refreshing   After REFPB (tRFCpb), REFAB (tRFCab) or RFM (tRFM), then Idle
 ===========  ====================================================================================
 
 A column command to a bank that is not Active, an ACT to a bank that is not Idle, a PRE to a bank that
-is not Active, a REFPB to a bank that is not Idle, and a REFAB or MRS with any bank not Idle are
-errors. PREA closes every Active bank and leaves Idle banks alone, and each bank it closes must meet
+is not Active, a REFPB or RFM to a bank that is not Idle, and a REFAB or MRS with any bank not Idle
+are errors. PREA closes every Active bank and leaves Idle banks alone, and each bank it closes must meet
 the PRE rules below.
 
 Auto-precharge
@@ -289,12 +290,13 @@ Timing parameters, each the minimum distance in CK from the first command to the
 Parameter  First command, second command                                    Scope
 =========  ===============================================================  ================================
 tRCD       ACT, then RD or WR                                               same bank
-tRP        PRE, PREA or auto-precharge point P, then ACT, REFPB or REFAB    same bank (REFAB: every bank)
+tRP        PRE, PREA or auto-precharge point P, then ACT, REFPB, REFAB      same bank (REFAB: every bank)
+           or RFM
 tRAS       ACT, then PRE (also the point P of an auto-precharge, and PREA)  same bank
-tRC        ACT, then ACT                                                    same bank
-tRRD_S     ACT or REFPB, then ACT or REFPB                                  different bank groups
-tRRD_L     ACT or REFPB, then ACT or REFPB                                  different banks, same bank group
-tFAW       first of any four ACT or REFPB, then a fifth                     pseudo-channel
+tRC        ACT, then ACT or RFM                                             same bank
+tRRD_S     ACT, REFPB or RFM, then ACT, REFPB or RFM                        different bank groups
+tRRD_L     ACT, REFPB or RFM, then ACT, REFPB or RFM                        different banks, same bank group
+tFAW       first of any four ACT, REFPB or RFM, then a fifth                pseudo-channel
 tCCD_S     RD or WR, then RD or WR                                          different bank groups
 tCCD_L     RD or WR, then RD or WR                                          same bank group
 tWTR_S     end of write data (WR CK + WL + 2), then RD                      different bank groups
@@ -307,13 +309,15 @@ WL         WR, then its first write data phase (exactly)                    comm
 tREFI      refresh schedule (see Refresh)                                   pseudo-channel
 tRFCab     REFAB, then any command                                          pseudo-channel
 tRFCpb     REFPB, then ACT or REFPB                                         same bank
+tRFM       RFM, then ACT, REFPB or RFM                                      same bank
 tXP        PDX, then any command                                            channel
 tXS        SRX (or ``dfi_cke`` rising at init), then any command            channel
 tCKE       PDE, then PDX, and SRE, then SRX                                 channel
 tMRD       MRS, then any command                                            pseudo-channel
 =========  ===============================================================  ================================
 
-REFPB counts as an activate for tRRD_S, tRRD_L and tFAW. tCCD applies between reads, between writes
+REFPB and RFM count as activates for tRRD_S, tRRD_L and tFAW. Unlike REFPB, an RFM is checked
+against tRC from the last ACT to its bank. tCCD applies between reads, between writes
 and between a read and a write in either order, in addition to tRTW and tWTR. A write's data phases
 and a read's data phases of one pseudo-channel never overlap when tRTW and tWTR are programmed
 consistently with RL and WL (the default set is). The DRAM model also flags a column whose data
@@ -322,6 +326,53 @@ phases overlap those of another column of the same pseudo-channel.
 The DRAM model checks refresh debt as described under Refresh and flags a command of any kind while
 ``dfi_reset_n`` is low, before ``dfi_cke`` first rises, or at a phase not assigned to its command
 type.
+
+Row disturbance
+~~~~~~~~~~~~~~~
+
+With RH_CTRL.EN set, the DRAM model also checks that no row is disturbed past a bound that the
+row-hammer protection guarantees (see Row-hammer protection). It keeps, per pseudo-channel and
+bank, a refresh counter and a disturbance count for every row (0 to 32767, as on
+``dfi_row_addr``):
+
+- Each refresh of a bank (a REFPB to it, or a REFAB, those of the init table included) refreshes
+  the next 4 rows of that bank. The counter starts at row 0 after DRAM reset and wraps after row
+  32767, so one pass takes 8192 refreshes, one refresh window of 8192 tREFI at the nominal rate.
+- An RFM that names row r refreshes the rows r-2 to r+2 that exist (a blast radius of 2). It does
+  not move the refresh counter.
+- Self-refresh refreshes no row in the model. The device does refresh itself then, so leaving
+  it out only makes the check stricter.
+- An ACT to row r adds one to the disturbance count of every existing row at distance 1 or 2 from
+  r. A refresh of a row clears its count, and DRAM reset clears every count.
+
+The fourth invariant is the disturbance bound. A row v whose last refresh (by the counter, by an
+RFM within distance 2, or DRAM reset) was e CK ago has received at most
+
+    B(e) = 4 x ((T - 1) x K(e) + 1),    K(e) = 2 + floor(e / (4 x floor(W x tREFI / 4)))
+
+neighbour activates, with T = RH_THRESHOLD and W = RH_WINDOW. The model checks it at every ACT for
+each count that the ACT raises, with e taken from the CK of the refresh command, or of the first
+CK with ``dfi_reset_n`` high, to the CK of the ACT.
+
+The bound follows from the tracker. Row v has at most four aggressors, the rows at distance 1 and
+2. Take one of them, a. Within a window, the estimate of a is at least its ACTs since the later of
+the window start and its last mitigation, so its T-th such ACT owes a mitigation at the latest.
+From then on its bank takes no ACT until the RFM of a, and that RFM refreshes v. Since v was last
+refreshed, a has therefore had at most T - 1 ACTs in each window that the interval touches, plus
+one ACT whose RFM has not yet been sent. Every window is at least floor(W x tREFI / 4) cycles long,
+so an interval of e CK touches at most K(e) windows, and summing over the four aggressors gives
+B(e). Counting ACTs by the cycle in which they are chosen moves every window boundary at the DFI by
+the same number of cycles, which changes neither argument.
+
+The refresh postponement sets how large e grows in normal operation. The counter refreshes row v
+once in every 8192 refreshes of its bank. Write P for POSTPONE_LIMIT and U for PULLIN_LIMIT. With
+the refresh debt between -U - 1 and P, the n-th refresh of a pseudo-channel after T0 falls between
+T0 + (n - U - 1) x I and T0 + (n + P + 1) x I, and each bank has one refresh in every round of 16.
+Two refreshes of one row are therefore less than (16 x 8193 - 1 + P + U + 2) x I apart, which is
+46,016,451 CK with the default registers (I = 351 CK). In all-bank mode the figure is (8192 + P + U + 2) x tREFI = 46,084,896 CK. Both are just over one
+window of 8192 x 5616 = 46,006,272 CK, so K = 3, and at the defaults a row receives at most
+B = 4 x (3 x 10,499 + 1) = 125,992 neighbour activates between two refreshes of its own. Time in
+self-refresh makes e larger and the bound looser, but the model still checks B(e).
 
 Default timing set
 ------------------
@@ -357,9 +408,10 @@ i   Parameter  CK    ns      Supported           Note
 20  tXS        520   361.11  1 to 1023
 21  tCKE       8     5.56    1 to 255
 22  tMRD       12    8.33    1 to 255
+23  tRFM       230   159.72  1 to 1023           RFM, then the bank is Refreshing
 ==  =========  ====  ======  ==================  ==================================================
 
-A timing register holds 8 bits, except tREFI (16 bits) and tRFCab, tRFCpb and tXS (10 bits).
+A timing register holds 8 bits, except tREFI (16 bits) and tRFCab, tRFCpb, tXS and tRFM (10 bits).
 Higher bits of a write are dropped. A value outside the supported range is stored without error, but
 the controller is only specified, and only tested, inside it. tREFI/16 is tREFI shifted right by
 four. The timing registers can only be written before initialization starts, so the set never
@@ -957,6 +1009,9 @@ A PRE to an open bank b is chosen in open and adaptive mode when one of these ho
 - Refresh wants bank b (see Refresh), or every bank must close for power-down or self-refresh, in
   which case PREA is used when its timing allows.
 
+A bank with an owed mitigation is closed by PRE in every mode, closed mode included (see
+Row-hammer protection).
+
 Direction switch
 ~~~~~~~~~~~~~~~~
 
@@ -1023,7 +1078,7 @@ Scheduling
 ----------
 
 Each pseudo-channel has its own scheduler. Per cycle it chooses at most one row command (ACT, PRE,
-PREA, REFPB or REFAB) and at most two column commands, each placed at the first phase of its slot that
+PREA, REFPB, REFAB or RFM) and at most two column commands, each placed at the first phase of its slot that
 meets every timing rule. The two columns of one cycle go to different bank groups, and two reads in
 one cycle (DRAM or forwarded) belong to different ports. Among the requests that can issue, the oldest
 goes first. A bank that the row command of a cycle addresses takes no column in that cycle.
@@ -1034,10 +1089,19 @@ and RL 24), 3 when the smaller is 4 to 7 CK and 4 when it is 2 or 3 CK. The writ
 must reach the DFI WL CK after it, and the read return must know of a read before its data can
 arrive RL CK after it. Row commands, read and write columns and write data always take the same D.
 
-The row command is, in priority order, refresh work when due (and the closes for power-down and
-self-refresh), a PRE for a bank whose hold has run out, an ACT for the oldest request whose bank is
-idle, or a PRE by the other rules of the page policy. tRRD_S, tRRD_L and tFAW apply per
-pseudo-channel.
+The row command is the first of these, in priority order, that can issue in the cycle:
+
+1. Refresh work of an urgent refresh (the PRE or PREA that it needs, then REFPB or REFAB).
+2. Mitigation work (see Row-hammer protection): a PRE of the bank whose RFM is requested while that
+   bank is open, then the RFM once it is Idle.
+3. Refresh work of a refresh that is due but not urgent.
+4. The closes for power-down and self-refresh.
+5. A PRE for a bank whose hold has run out.
+6. An ACT for the oldest request whose bank is idle.
+7. A PRE by the other rules of the page policy.
+
+tRRD_S, tRRD_L and tFAW apply per pseudo-channel. With RH_CTRL.EN clear there is no mitigation work
+and the order is that of release 1.1.
 
 Batching
 ~~~~~~~~
@@ -1215,7 +1279,8 @@ traffic:
 3. Every page closes, and the controller waits until every bank is idle.
 4. SRE is placed with ``dfi_cke`` low, and STATUS.SR_ACTIVE is set.
 
-With the default registers SRE follows the SR_REQ write within 4,200 cycles (see Read latency bound).
+With the default registers SRE follows the SR_REQ write within 4,200 cycles with RH_CTRL.EN clear,
+and within 19,200 cycles with it set (see Read latency bound).
 An SR_REQ set before INIT_DONE takes effect after INIT_DONE. Once the request has been seen the entry
 completes even if SR_REQ is cleared meanwhile. Clearing SR_REQ after that places SRX with
 ``dfi_cke`` high (no earlier than tCKE after SRE), clears SR_ACTIVE, waits tXS, restarts refresh with
@@ -1414,6 +1479,209 @@ released after self-refresh exit. A pause withdraws every owed scrub and holds t
 withdrawn scrubs are not made up. A scrub that falls due in power-down wakes the channel, and
 power-down is not entered while one is owed.
 
+Row-hammer protection
+---------------------
+
+With RH_CTRL.EN set, each pseudo-channel counts the activates of the rows of every bank. When the
+count of a row reaches the threshold T (RH_THRESHOLD), the controller closes the bank and sends a
+refresh-management command (RFM) that names the row, and the DRAM refreshes the rows around it.
+Counts live for one window of W tREFI (RH_WINDOW) and clear at its end. The DRAM model checks the
+result against the disturbance bound of section Row disturbance.
+
+Tracker
+~~~~~~~
+
+Each bank of each pseudo-channel has a table of E = 64 entries (row, count, valid) and a spillover
+count S. The table is kept by the space-saving rule of "Graphene: Strong yet Lightweight Row
+Hammer Protection" (Park et al., MICRO 2020). Only ACT commands are counted. Columns, page hits,
+PRE, REFPB, REFAB and RFM change nothing. An ACT to row r of bank b updates the table of b:
+
+1. If r is in the table, its count rises by one.
+2. Otherwise, if an entry is free, it takes r with the count S + 1.
+3. Otherwise, if an entry has the count S, it is replaced by r with the count S + 1.
+4. Otherwise S rises by one and r stays untracked.
+
+After step 1, 2 or 3, if the entry's count equals T, a mitigation of (b, r) is owed and the count
+is set back to S. Step 4 can raise S to T - 1, the overflow point (see Overflow).
+
+The estimate of a row is its count while it is tracked, and S otherwise. Every count stays between
+S and T - 1, and the estimate of a row is at least the number of its ACTs since the later of the
+window start and its last mitigation. Which entry step 3 replaces cannot be seen, because an entry
+at the count S has the same estimate as an untracked row. A reference model therefore keeps only S
+and the set of rows whose count exceeds S, with their counts. In that form an ACT to a row outside
+the set adds it with S + 1 when the set holds fewer than E rows. Otherwise S rises by one and the
+rows whose count equals the new S leave the set. A row set back at a mitigation leaves the set too.
+
+With RH_CTRL.EN set, two ACTs to one bank are chosen at least four cycles apart, because the bank
+takes no ACT while an ACT to it is still in the tracker. This is stricter than the DRAM rules and
+can only be seen when tRC is below 16 CK, so the DRAM model does not check it.
+
+Windows
+~~~~~~~
+
+Cycle 0 is the first cycle after reset in which ``dfi_init_start`` is high. A tREFI tick falls in
+the first cycle c with 4(c + 1) >= j x tREFI, for j = 1, 2 and so on. Window k (k >= 1) ends at
+the end of cycle
+
+    E_k = ceil(k x W x tREFI / 4) - 1,
+
+the cycle of tick k x W. At the end of every window, every table and every S of both
+pseudo-channels clear. Owed mitigations do not clear. The windows run from cycle 0 to the next
+reset, through power-down and self-refresh. With the default registers E_1 is cycle 11,501,567,
+about 32 ms after cycle 0.
+
+An ACT is counted in the window of the cycle s in which the scheduler chooses it, D cycles before it
+is on the DFI (D is the command delay of section Scheduling). An ACT chosen in cycle s counts in the
+window that ends with E_k when s <= E_k - 3, and in the next window otherwise. ACTs chosen in the
+last three cycles of a window (s = E_k - 2, E_k - 1 or E_k) therefore count in the next window, on
+the cleared table. Seen at the DFI, an ACT in cycle t counts in window k when
+
+    E_(k-1) - 3 + D < t <= E_k - 3 + D,
+
+with E_0 taken as minus infinity. An ACT that counts in window k and owes a mitigation keeps it
+after the clear.
+
+Mitigation
+~~~~~~~~~~
+
+From the search after its triggering ACT until its RFM is chosen, a bank with an owed mitigation
+takes no ACT. A bank therefore owes at most one mitigation at a time. The controller handles it as
+a bank whose refresh is urgent, in every policy mode:
+
+- For the page policy the bank is refresh-urgent, so no new hit to it issues, a hold of it runs
+  out at once, and the next column to it carries auto-precharge except in open mode.
+- A PRE closes the bank as soon as tRAS, tRTP and tWR allow. It does not wait for the column of the
+  request whose ACT owed the mitigation, which may then need another ACT.
+- The RFM follows once the bank is Idle, tRC after its last ACT, and as tRRD_S, tRRD_L and tFAW
+  allow. The bank is then Refreshing for tRFM.
+
+The PRE and the RFM are mitigation work in the row priority of section Scheduling, below urgent
+refresh work and above everything else. The first search that sees the owed mitigation is four
+cycles after the search that chose the ACT. An RFM is sent with the bank and the row of its
+mitigation on the row slot of its pseudo-channel, and is counted in CNT_RFM. It is not a refresh
+of the refresh schedule, so it changes no refresh debt. RFM is always per bank, in all-bank refresh
+mode too.
+
+When several banks owe a mitigation, their RFMs are sent one at a time. Whenever no RFM is
+requested, the lowest owed bank is taken, and it stays requested until its RFM is chosen. The order
+between banks depends on internal timing, so tests should check only that every owed mitigation
+gets exactly one RFM, with its bank and row, before the next ACT to that bank, and that no other
+RFM is sent.
+
+Overflow
+~~~~~~~~
+
+When step 4 raises S of a bank to T - 1, the overflow event of its pseudo-channel fires:
+
+- RH_STATUS.OVERFLOW[c] is set,
+- CNT_RH_OVERFLOW[c] rises by one,
+- ``irq`` rises if RH_CTRL.OVF_IRQ_EN is set.
+
+From then until the window ends, every entry of that bank holds the count T - 1, so every ACT to
+the bank reaches T and owes a mitigation at once. Protection still holds, but each ACT then costs a
+PRE and tRFM. The event fires at most once per bank and window, and the controller carries on
+mitigating every ACT until the window ends.
+
+``irq`` is high while RH_STATUS.OVERFLOW is nonzero with RH_CTRL.OVF_IRQ_EN set, in addition to the
+ECC terms of section Reporting, and follows those bits one cycle later. RH_STATUS, the counter and
+``irq`` show an event at most 6 cycles after the cycle in which its ACT is on the DFI. A clearing
+write of RH_STATUS clears an event whose ACT was on the DFI at least 6 cycles before its access
+phase. An event whose ACT is on the DFI 2 or more cycles after the access phase stays set, because
+with a command delay of 4 the event can be raised a cycle before its ACT reaches the DFI. For the
+cycles in between either outcome is allowed.
+
+Sizing
+~~~~~~
+
+The overflow point must not be reached in normal use, and the sizing rule says how large T must be
+for that. Let N be the number of ACTs that one bank counts in one window. Take Q as S plus the sum
+of the entry counts, with a free entry counted as S. Each step of the update raises Q by one, and a
+set-back at a mitigation lowers it. S rises only when every entry exceeds it, so Q >= (E + 1) x S
+holds throughout, and with Q <= N this gives S <= N / (E + 1). The overflow point S = T - 1 is
+therefore never reached while (T - 1) x (E + 1) > N.
+
+The ACTs of one bank sit on one phase, at least ceil(tRC / 4) cycles apart, and a window is at
+most ceil(W x tREFI / 4) cycles long. The most ACTs that one bank can take in a window is
+
+    N_max = floor((ceil(W x tREFI / 4) - 1) / ceil(tRC / 4)) + 1,
+
+and the sizing rule is T > N_max / (E + 1) + 1. For the default timing set and window:
+
+- W x tREFI = 8192 x 5616 = 46,006,272 CK, which is 11,501,568 cycles,
+- tRC = 68 CK, which is 17 cycles,
+- N_max = floor(11,501,567 / 17) + 1 = 676,563,
+- N_max / 65 + 1 = 10,409.7, so T >= 10,410.
+
+The default T of 10,500 meets the rule. RH_THRESHOLD accepts any value from 2 to 16383, and a T that
+breaks the rule for the programmed timing set is reported by the overflow event when it is reached.
+
+Enabling
+~~~~~~~~
+
+RH_CTRL.EN resets to 1, so the protection is on unless software clears EN before initialization
+starts. After INIT_STARTED a write that would change EN gets PSLVERR, and EN is fixed until the
+next reset. RH_THRESHOLD, RH_WINDOW and tRFM lock at INIT_STARTED like the timing set.
+
+With EN clear no ACT is counted, no RFM is sent and no bank is held back, and the block behaves as
+in release 1.1. No overflow event fires, and CNT_RFM and CNT_RH_OVERFLOW stay at zero. RH_THRESHOLD,
+RH_WINDOW and tRFM can still be written and read. The DRAM model checks the disturbance bound only
+while EN is set, which holds for the whole time from initialization to the next reset.
+
+Reset, power-down and self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset clears every table, every S, the owed mitigations, the RFM request and the window count. The
+DRAM is reset with them, which clears every disturbance count, so no RFM is owed for ACTs made
+before the reset. Cycle 0 of the new windows is the next first cycle with ``dfi_init_start`` high.
+
+Power-down and self-refresh are not entered while a mitigation is owed or an ACT is still in the
+tracker (chosen within the last three cycles). The hold of the entry stops new columns and ACTs but
+not mitigation work, so owed RFMs are sent during the close, and PDE or SRE follows once every bank
+is Idle again after tRFM. No ACT is issued in power-down or self-refresh, so no mitigation becomes
+owed there. A window that ends in power-down or self-refresh clears the tables as usual.
+
+Meetings on one bank
+~~~~~~~~~~~~~~~~~~~~
+
+Where a mitigation meets other work on its bank, the outcome is:
+
+===============================================  ==================================================================
+Case                                             Outcome
+===============================================  ==================================================================
+Mitigation owed, urgent refresh of the same      Both are sent. In a cycle where both can issue the refresh goes
+bank                                             first, so PRE (if open), REFPB, and the RFM once the bank is Idle
+                                                 again after tRFCpb. The refresh does not stand in for the RFM
+Mitigation owed, urgent refresh of another bank  The refresh work goes first in any cycle where both can issue. The
+                                                 RFM also waits for tRRD_S, tRRD_L and tFAW after the REFPB
+Mitigation owed, refresh of the bank due but     RFM first. The REFPB follows once the bank is Idle after tRFM
+not urgent
+Mitigation owed on a held bank                   The hold runs out at once and the PRE of the mitigation closes the
+                                                 bank. That PRE is not counted in CNT_HOLD_PRE
+Mitigation owed on a bypass-limited bank         The mitigation is served as usual and the bank stays
+                                                 bypass-limited. Its requests are served oldest first after tRFM,
+                                                 each ACT counted as usual
+Mitigation owed at a direction switch            No hit to the bank issues, so a page that the switch would keep
+                                                 open for the other direction closes. The read and the write to it
+                                                 reopen it after tRFM with an ACT that is counted
+RMW read to a bank with a mitigation owed        Served like a host read after the RFM, with its ACT counted. The
+                                                 partial write waits for it, and ordering is unchanged
+Scrub read or scrub write-back to such a bank    As an RMW read. Every ACT of a scrub is counted like a host ACT
+Power-down requested with a mitigation owed      PDE waits. The close sends the PRE and the RFM, and PDE follows
+                                                 with every bank Idle after tRFM
+Self-refresh requested with a mitigation owed    As power-down. SRE follows the RFM and tRFM
+All-bank refresh mode                            RFM stays per bank. An urgent REFAB goes first (PREA, REFAB) and
+                                                 the RFM follows tRFCab later. A due REFAB waits for the RFM
+Mitigations owed on several banks                One RFM at a time, the lowest owed bank first whenever no RFM is
+                                                 requested
+Window end with an ACT in the tracker            Chosen in cycle s <= E_k - 3: counted in the ending window and
+                                                 cleared with it, and a mitigation it owes stays owed. Chosen
+                                                 later: counted in the new window with the count 1, which never
+                                                 owes a mitigation because T >= 2
+Window end with a mitigation owed                The mitigation stays owed and its RFM is sent as usual
+Reset with a mitigation owed                     The mitigation is dropped with the tables, and the DRAM reset
+                                                 clears every disturbance count
+===============================================  ==================================================================
+
 Registers
 ---------
 
@@ -1555,7 +1823,7 @@ PD_IDLE    [31:16]  256    RW      Idle cycles before power-down entry
 
 Writable at any time. No value gives PSLVERR.
 
-TIMING[i] (0x040 + 4i, i = 0 to 22)
+TIMING[i] (0x040 + 4i, i = 0 to 23)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 =====  ======================  ===============  ======  ==========================================
@@ -1565,7 +1833,7 @@ VALUE  [7:0], [9:0] or [15:0]  default set      RW      Parameter i of the timin
 =====  ======================  ===============  ======  ==========================================
 
 The index i, the field width and the reset value of each parameter are given in the default timing
-set table. Locked after INIT_STARTED. Addresses 0x09C to 0x0BC are unmapped.
+set table. Locked after INIT_STARTED. Addresses 0x0A0 to 0x0BC are unmapped.
 
 MAP_SEL[k] (0x0C0 + 4k, k = 0 to 6)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1692,6 +1960,51 @@ INTERVAL  [23:0]  0      RW      Cycles between scrub reads of a pseudo-channel,
 
 No value gives PSLVERR. Addresses 0x258 and 0x25C are unmapped.
 
+RH_CTRL (0x280)
+~~~~~~~~~~~~~~~
+
+==========  ====  =====  ======  ==========================================================
+Field       Bits  Reset  Access  Meaning
+==========  ====  =====  ======  ==========================================================
+EN          [0]   1      RW      Row-hammer protection on (see Row-hammer protection)
+OVF_IRQ_EN  [4]   0      RW      RH_STATUS.OVERFLOW raises ``irq``
+==========  ====  =====  ======  ==========================================================
+
+PSLVERR after INIT_STARTED when the write would change EN. OVF_IRQ_EN is never locked.
+
+RH_THRESHOLD (0x284)
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ======  =====  ======  ===============================================================
+Field  Bits    Reset  Access  Meaning
+=====  ======  =====  ======  ===============================================================
+T      [13:0]  10500  RW      Count of a row at which a mitigation is owed (see Sizing)
+=====  ======  =====  ======  ===============================================================
+
+Locked after INIT_STARTED. PSLVERR when the written 32-bit value is below 2 or above 16383.
+
+RH_WINDOW (0x288)
+~~~~~~~~~~~~~~~~~
+
+=====  ======  =====  ======  ===============================================================
+Field  Bits    Reset  Access  Meaning
+=====  ======  =====  ======  ===============================================================
+W      [15:0]  8192   RW      Window length in tREFI, after which every table clears
+=====  ======  =====  ======  ===============================================================
+
+Locked after INIT_STARTED. PSLVERR when the written 32-bit value is 0 or above 65535.
+
+RH_STATUS (0x28C)
+~~~~~~~~~~~~~~~~~
+
+========  =====  =====  ======  ================================================================
+Field     Bits   Reset  Access  Meaning
+========  =====  =====  ======  ================================================================
+OVERFLOW  [1:0]  0      W1C     Bit c: a bank of PCc reached the overflow point (see Overflow)
+========  =====  =====  ======  ================================================================
+
+No value gives PSLVERR.
+
 Counters
 ~~~~~~~~
 
@@ -1719,10 +2032,14 @@ CNT_HOLD_PRE[c]     0x21C + 16c             PRE commands of PCc chosen because t
 CNT_ACT[c][b]       0x400 + 64c + 4b        ACT commands to bank b of PCc
 CNT_HIT[c][b]       0x500 + 64c + 4b        RD and WR commands to bank b of PCc that are not the first column
                                             since the bank's last ACT
+CNT_RFM[c]          0x290 + 8c              RFM commands of PCc
+CNT_RH_OVERFLOW[c]  0x294 + 8c              Overflow events of PCc (at most one per bank and window)
 ==================  ======================  ================================================================
 
 The ECC counters count an error a fixed number of cycles after its data arrive (see Reporting), and
-the scrub counters when the scrub's read or write-back is issued.
+the scrub counters when the scrub's read or write-back is issued. CNT_RFM counts an RFM like
+CNT_ACT counts an ACT. CNT_RH_OVERFLOW counts events, with the timing given under Overflow.
+Addresses 0x2A0 to 0x3FC are unmapped.
 
 Performance targets
 -------------------
@@ -1907,7 +2224,9 @@ under these assumptions:
 - RREADY always high,
 - at most 32 read beats outstanding per port, so at most 128 in the block,
 - no urgency, equal QoS and equal port weights,
-- no self-refresh request and no register write during the run (power-down is allowed).
+- no self-refresh request and no register write during the run (power-down is allowed),
+- RH_CTRL.EN clear (the bound with the protection on is derived under With row-hammer protection
+  on).
 
 Derivation, per read beat r of bank b in pseudo-channel c:
 
@@ -1998,3 +2317,60 @@ Self-refresh entry with ECC on drains the same 64 reads and 64 writes per pseudo
 the RMW reads of the queued writes are among the queued reads, and scrub pauses once SR_REQ is
 seen. The 8 RMW writes can add 8 turnarounds of at most 42 CK, so SRE follows 84 cycles later than
 with ECC off at most.
+
+With row-hammer protection on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures above hold with RH_CTRL.EN clear. With EN set (its reset value), a tracked row can sit at
+T - 1 for a whole window, so any ACT can owe a mitigation, and a read can wait for one mitigation
+per ACT ahead of it on its bank. The bound is derived again with the same assumptions, EN set, and
+RH_THRESHOLD and RH_WINDOW at values that meet the sizing rule for the timing set (the reset values
+do). No bank then reaches the overflow point, so an ACT owes at most one mitigation, and the ACT
+that reopens a row after its mitigation owes none.
+
+- Every ACT that steps 2 to 4 count on bank b, one per read, one per write of a batch and one per
+  refresh, is charged one mitigation M = max(S, tRC) + tRFM. The urgent close waits only for tRAS,
+  tRTP and tWR, so it can take the page before the column of the request that opened it, and that
+  request then needs another ACT. We therefore charge the close as a whole service S. The RFM must
+  also follow the ACT by tRC, which adds tRC - S where tRC is the larger, and the bank then takes no
+  ACT for tRFM.
+- Each RFM takes one row slot (4 CK) and one of the four activates of a tFAW window from the ACTs
+  of the other banks in the wait, so every mitigation is also charged R = 4 + tFAW / 4 CK.
+- Up to 16 mitigations, one per bank, can be owed when r enters its queue. RFMs are sent one at a
+  time, so the RFM of bank b can wait behind them, and each is charged M + R.
+
+A read then costs S + M + R, a write batch 32 x (S + M + R) + tRTW + WL + 2 + tWTR_L, and a refresh
+S + tRFCpb + tRP + M + R. Under the default timing set S = 109, M = 109 + 230 = 339 and R = 4 + 6 =
+10 CK:
+
+============================================  ==========
+Term                                          CK
+============================================  ==========
+136 reads x 458                               62,288
+11 write batches x 14,698                     161,678
+16 owed mitigations x 349                     5,584
+50 refreshes x 708 (W = 264,950 CK, 48 + 2)   35,400
+Steps 2 to 4                                  264,950
+============================================  ==========
+
+Steps 2 to 4 take 264,950 CK, which is 66,238 cycles. With 40 cycles before the queue, 4 for a
+power-down exit and 48 after the pick, the bound with the protection on is 66,330 cycles
+(184.3 us). Step 5 still holds, because a bank given an RFM takes nothing in the next pick and
+tRFM keeps it busy far longer.
+
+With ECC on as well, the 144 reads and 19 write batches of section With ECC on give 65,952 and
+279,262 CK. With the 16 owed mitigations (5,584 CK) and 74 refreshes (52,392 CK, W = 403,190 CK,
+72 + 2), steps 2 to 4 take 403,190 CK, which is 100,798 cycles, and the bound is 100,891 cycles
+(280.3 us).
+
+Self-refresh entry charges every queued request a mitigation in the same way: 128 requests x 458 =
+58,624 CK, turnarounds 168 CK, the 16 owed mitigations 5,584 CK, the final close 115 CK and 16
+refreshes x 708 = 11,328 CK (W = 75,819 CK, 14 + 2). SRE is placed within 18,955 cycles of the
+SR_REQ write plus a few pipeline cycles, and the harness checks 19,200 cycles with the protection
+on. With ECC on the RMW writes add the same 84 cycles at most.
+
+The harness checks every read against the bound that matches RH_CTRL.EN and ECC_CTRL.EN, and a test
+that programs smaller values of T, W or the timing set checks against the formulas above evaluated
+for them. The performance targets are measured with the protection on at its reset values. A count
+never exceeds the ACTs that its bank has taken in the window, and a bank takes at most one ACT per
+tRC (17 cycles), so no bank can owe a mitigation within the 22,000 cycles or so of a target run.
