@@ -36,6 +36,7 @@ Unit                        Instances  Owns
 ``sbm_read_return_pc``      2          Tag, forward and beat FIFOs of one pseudo-channel
 ``sbm_rmw_buffer``          2          Old data of RMW writes, byte merge and poison
 ``sbm_scrub``               2          Patrol scrub pacing and address walk
+``sbm_rh_tracker``          2          Row activate tables, window, owed mitigations and RFM request
 ``sbm_init_power``          1          Init table, power-down, self-refresh
 ``sbm_regs``                1          APB4 registers
 ``sbm_counters``            1          Event and cycle counters behind the registers
@@ -591,6 +592,7 @@ RMW buffer                8 x 260        Flops, 2W2R register-file wrapper
 Read queue payload        64 x 18        4 copies (2 lanes x 2 issue slots), RAM wrapper
 Write queue payload       64 x 6         12 copies (2 lanes x 6 read ports), RAM wrapper
 Write queue RMW fields    64 x 5         4 copies (2 lanes x 2 issue slots), RAM wrapper
+Row-hammer tables         16 x 1,934     Flops, one bank's whole table read per update
 Masks, lists              under 4 Kbit   Flops
 ========================  =============  ================================================
 
@@ -740,3 +742,111 @@ capped at 4 while a read waits must end with auto-precharge on its last column. 
 ``ecc_raw_unissuable`` a host read waits on the second of two partial writes to one block, and the
 RAW batch must end once no write is issuable. The other unit testbenches run with ECC off.
 
+Row-hammer protection
+---------------------
+
+The protection adds one unit per pseudo-channel, ``sbm_rh_tracker``, and small changes to the
+scheduler, the bank timing, the init and power sequencer and the registers. Every change is gated
+by ``cfg.rh_enable``. With it clear no ACT enters the tracker, no mask is raised, and each gate
+leaves the logic of release 1.1 cycle for cycle.
+
+Tracker
+~~~~~~~
+
+``sbm_rh_tracker`` sits in ``sbm_pc`` behind the issue registers. It keeps, per bank, 64 entries of
+row (15 bits), count (14 bits) and valid, and a 14-bit spillover count, 1,934 bits per bank and
+30,944 per pseudo-channel, all in flops. The update reads a bank's whole table at once, so the
+tables stay out of the RAM wrapper. ``ENTRIES`` is a parameter so that the proof can run the unit
+with four entries.
+
+A bank's table is touched only by ACTs to that bank, at most one per tRC, and the pseudo-channel
+issues at most one ACT per cycle. One short pipeline therefore serves all 16 tables:
+
+=====  ==========================================================================================
+Cycle  Step, for an ACT chosen by the search of cycle s
+=====  ==========================================================================================
+s+1    The ACT is in the issue registers (``sched_row_issue``), and the tracker registers its
+       bank and row
+s+2    The bank's table is selected (a 16:1 mux of flops) and every entry is compared in parallel
+       with the row, for a free entry and for a count equal to S. The results are registered
+s+3    One entry is picked and written, or S is raised. The owed bit and row of the bank are set
+       when the count reaches T, and the count is set back to S
+s+4    The search sees the owed bank
+=====  ==========================================================================================
+
+The comparisons are equalities on 14 bits (count + 1 against T, S + 1 against T - 1), so the unit
+has no scan and no divide. The pipeline needs no forwarding. The one-cycle correction of the search
+keeps a bank given an ACT from another ACT in s+1, and ``rh_act_block`` covers the bank in s+2 and
+s+3, so an ACT never meets an earlier ACT to its own bank in the pipeline. ACTs to different banks
+in consecutive stages update different tables.
+
+The window counter starts in the first cycle with ``init_start`` high. It adds 4 CK per cycle
+against ``timing.refi`` to make the tREFI ticks, and counts ticks against ``rh_window``. In the
+cycle of the last tick of a window it clears every valid bit and S of the unit in one edge. Both
+pseudo-channels see the same ``init_start`` and configuration, so their windows end in the same
+cycle. At the edge of a window:
+
+- An ACT whose table is read in the cycle of the clear (chosen in E_k - 2) has compared against
+  the old table. Its registered result is taken as a read of the cleared table, so it counts in
+  the new window.
+- An ACT whose write falls in the cycle of the clear (chosen in E_k - 3) counts in the old window.
+  The clear wins over its entry and S write, but a mitigation it owes is kept.
+- ACTs chosen later reach the table after the clear.
+
+``rh_rfm_req`` is a register. When it holds no bank it takes the lowest owed bank, and it holds
+that bank until ``sched_row_issue`` carries the RFM. The owed bit clears in that cycle and the next
+lowest owed bank is taken one cycle later. The scheduler masks the request while its issue
+registers hold an RFM, so the search of the next cycle cannot send the same mitigation twice.
+
+The unit drives four masks and flags. ``rh_owed`` is the set of owed banks, from s+4.
+``rh_act_block`` is ``rh_owed`` together with the bank of any ACT in s+2 or s+3. ``rh_busy`` is
+set while any mitigation is owed or an ACT is in the pipeline. ``rh_overflow_event`` pulses when a
+bank's S reaches T - 1.
+
+Scheduler and bank timing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler takes ``rh_rfm_req`` and ``rh_act_block``:
+
+- ``act_bank_ok`` leaves out the banks of ``rh_act_block``.
+- The row pick places mitigation work between urgent and due refresh work. It chooses a PRE of
+  the requested bank while that bank is open and ``pre_ok`` allows, and the RFM once it is closed
+  and ``ref_ok`` allows. ``ref_ok`` already holds tRC after the last ACT and the activate spacing
+  that REFPB needs, so the RFM reuses it.
+- A column to the requested bank is blocked in the cycle in which the row pick could address it,
+  as ``ref_col_block`` does for refresh.
+
+In ``sbm_sched_issue_decode`` an RFM settles its bank (``row_settle``), so the bank takes no
+column, ACT, PRE, refresh or RFM in the next search, and it counts as an activate in the tRRD_S,
+tRRD_L and tFAW correction of that search. The unit also raises the ``rfm`` event, from the same
+decoded copy and with the same timing as ``act``.
+
+``sbm_bank_timing`` treats RFM as REFPB: it needs a closed bank, tRC after the bank's last ACT and
+the activate spacing, and it loads the bank's refresh and precharge timer with tRFM. ``sbm_refresh``
+is unchanged, because an RFM is not a refresh of the round and does not move the debt.
+
+Page policy
+~~~~~~~~~~~
+
+``sbm_page_policy`` is unchanged. ``sbm_pc`` drives its ``refresh_urgent`` input with
+``refresh_urgent | rh_owed``, so an owed bank gets no new hits, its next column carries
+auto-precharge, its hold runs out and its waiting requests are blocked as for an urgent refresh.
+CNT_DISABLE leaves these banks out as it does refresh-urgent ones. The hold PRE event is raised
+only when the row pick chooses a hold PRE, so the PRE of a mitigation is not counted as one.
+
+Init, power and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sbm_init_power`` places no PDE or SRE while ``pc_pwr_status[c].rh_busy`` is set for either
+pseudo-channel. The hold of an entry stops new columns and ACTs only, so the PRE and RFM of an owed
+mitigation go on during the close like refresh work. ``sbm_top`` drives the ``dfi_init_start``
+level into ``init_start`` of both pseudo-channels.
+
+``sbm_regs`` holds RH_CTRL, RH_THRESHOLD, RH_WINDOW and RH_STATUS and drives ``cfg.rh_enable``,
+``cfg.rh_threshold``, ``cfg.rh_window`` and ``timing.rfm`` (TIMING[23]). The range checks of
+RH_THRESHOLD and RH_WINDOW are made on the whole 32-bit write value, before the field is cut to its
+width, so a value with high bits set is refused and not truncated. EN follows the ECC pattern
+(PSLVERR after INIT_STARTED only when the write would change it), and OVF_IRQ_EN is never locked.
+The overflow events set the sticky bits of RH_STATUS, and ``irq`` ORs the enabled bits with the ECC
+terms one cycle later. ``sbm_counters`` counts ``pc_events.rfm`` and ``pc_events.rh_overflow`` into
+CNT_RFM and CNT_RH_OVERFLOW, registered once like its other events.
