@@ -89,7 +89,8 @@
 #define SBM_T_XS                    20
 #define SBM_T_CKE                   21
 #define SBM_T_MRD                   22
-#define SBM_NUM_TIMING              23
+#define SBM_T_RFM                   23
+#define SBM_NUM_TIMING              24
 
 /* ADDRESS MAP, locked once initialization starts */
 #define SBM_MAP_SEL(k)              (0x0C0u + 4u * (k))
@@ -192,6 +193,29 @@
 #define SBM_CNT_ECC_UE(c)           (0x264u + 16u * (c))
 #define SBM_CNT_SCRUB(c)            (0x268u + 16u * (c))
 #define SBM_CNT_SCRUB_WB(c)         (0x26Cu + 16u * (c))
+
+/* ROW-HAMMER PROTECTION, EN, threshold and window locked once initialization starts */
+#define SBM_RH_CTRL                 0x280u
+#define SBM_RH_CTRL_EN              (1u << 0)
+#define SBM_RH_CTRL_OVF_IRQ_EN      (1u << 4)
+
+#define SBM_RH_THRESHOLD            0x284u
+#define SBM_RH_THRESHOLD_MASK       0x3FFFu
+#define SBM_RH_THRESHOLD_MIN        2u
+#define SBM_RH_THRESHOLD_DEFAULT    10500u
+
+#define SBM_RH_WINDOW               0x288u
+#define SBM_RH_WINDOW_MASK          0xFFFFu
+#define SBM_RH_WINDOW_DEFAULT       8192u /* tREFI */
+
+#define SBM_RH_STATUS               0x28Cu
+#define SBM_RH_STATUS_OVERFLOW(c)   (1u << (c)) /* W1C */
+
+#define SBM_RH_ENTRIES              64
+
+/* ROW-HAMMER COUNTERS, read-only */
+#define SBM_CNT_RFM(c)              (0x290u + 8u * (c))
+#define SBM_CNT_RH_OVERFLOW(c)      (0x294u + 8u * (c))
 
 /* Mode register bit that the default init table sets when ECC_CTRL.EN is set */
 #define SBM_MR_ECC_MODE_MR          3
