@@ -67,6 +67,7 @@ module sbm_bank_timing
   wait_t pre_rp_load;
   wait_t refpb_load;
   wait_t refab_load;
+  wait_t rfm_load;
 
   assign act_rcd_load   = wait_t'(ROW_PHASE) + wait_t'(cfg.timing.rcd);
   assign act_rc_load    = wait_t'(ROW_PHASE) + wait_t'(cfg.timing.rc);
@@ -77,6 +78,7 @@ module sbm_bank_timing
   assign pre_rp_load    = wait_t'(ROW_PHASE) + wait_t'(cfg.timing.rp);
   assign refpb_load     = wait_t'(ROW_PHASE) + wait_t'(cfg.timing.rfcpb);
   assign refab_load     = wait_t'(ROW_PHASE) + wait_t'(cfg.timing.rfcab);
+  assign rfm_load       = wait_t'(ROW_PHASE) + wait_t'(cfg.timing.rfm);
 
   wait_t [COL_SLOTS-1:0] rd_rtp_load;
   wait_t [COL_SLOTS-1:0] wr_wr_load;
@@ -105,14 +107,16 @@ module sbm_bank_timing
   logic row_prea;
   logic row_refpb;
   logic row_refab;
-  logic row_activate;  // ACT or REFPB, both count for tRRD and tFAW
+  logic row_rfm;
+  logic row_activate;  // ACT, REFPB or RFM, each counts for tRRD and tFAW
 
   assign row_act      = sched_row_issue.cmd == ROW_ACT;
   assign row_pre      = sched_row_issue.cmd == ROW_PRE;
   assign row_prea     = sched_row_issue.cmd == ROW_PREA;
   assign row_refpb    = sched_row_issue.cmd == ROW_REFPB;
   assign row_refab    = sched_row_issue.cmd == ROW_REFAB;
-  assign row_activate = row_act || row_refpb;
+  assign row_rfm      = sched_row_issue.cmd == ROW_RFM;
+  assign row_activate = row_act || row_refpb || row_rfm;
 
   // A forwarded read takes a slot but sends no DRAM command.
   logic [COL_SLOTS-1:0] col_rd;
@@ -126,7 +130,7 @@ module sbm_bank_timing
   end
 
   // PER-BANK STATE
-  // A refreshing bank is closed, and its tRFC runs in the precharge timer.
+  // A refreshing bank is closed, and its tRFC or tRFM runs in the precharge timer.
   logic [NUM_BANKS-1:0] open_q;
   logic [NUM_BANKS-1:0] open_d;
   row_t [NUM_BANKS-1:0] row_q;
@@ -202,6 +206,9 @@ module sbm_bank_timing
         end
         if (row_refpb) begin
           rp_d[b] = timer(refpb_load);
+        end
+        if (row_rfm) begin
+          rp_d[b] = timer(rfm_load);
         end
       end
       if (row_prea && open_q[b]) begin

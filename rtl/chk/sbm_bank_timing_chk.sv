@@ -28,7 +28,8 @@ module sbm_bank_timing_chk
   logic any_cmd;
   bank_mask_t act_banks;  // ACT this cycle
   bank_mask_t closing_banks;  // PRE, PREA or a column with auto-precharge this cycle
-  bank_mask_t refresh_banks;  // REFPB or REFAB this cycle
+  bank_mask_t refresh_banks;  // REFPB, REFAB or RFM this cycle
+  bank_mask_t rfm_banks;  // RFM this cycle
 
   assign row_cmd  = sched_row_issue.cmd;
   assign row_bank = sched_row_issue.bank;
@@ -42,11 +43,16 @@ module sbm_bank_timing_chk
     act_banks = '0;
     closing_banks = '0;
     refresh_banks = '0;
+    rfm_banks = '0;
     if (row_cmd == ROW_ACT) act_banks[row_bank] = 1'b1;
     if (row_cmd == ROW_PRE) closing_banks[row_bank] = 1'b1;
     if (row_cmd == ROW_PREA) closing_banks = '1;
     if (row_cmd == ROW_REFPB) refresh_banks[row_bank] = 1'b1;
     if (row_cmd == ROW_REFAB) refresh_banks = '1;
+    if (row_cmd == ROW_RFM) begin
+      refresh_banks[row_bank] = 1'b1;
+      rfm_banks[row_bank] = 1'b1;
+    end
     for (int s = 0; s < COL_SLOTS; s++) begin
       if (col_dram[s] && sched_col_issue[s].ap) closing_banks[sched_col_issue[s].bank] = 1'b1;
     end
@@ -78,7 +84,7 @@ module sbm_bank_timing_chk
       faw_after_prev <= timing_faw_ok_after_act;
       prea_prev      <= timing_prea_ok;
       refab_prev     <= timing_refab_ok;
-      activate_prev  <= row_cmd inside {ROW_ACT, ROW_REFPB};
+      activate_prev  <= row_cmd inside {ROW_ACT, ROW_REFPB, ROW_RFM};
       any_prev       <= any_cmd;
       act_prev       <= act_banks;
       closing_prev   <= closing_banks;
@@ -96,9 +102,12 @@ module sbm_bank_timing_chk
   refpb_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_cmd == ROW_REFPB |-> ready_prev[row_bank].ref_ok);
+  rfm_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd == ROW_RFM |-> ready_prev[row_bank].ref_ok);
   faw_after_activate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_cmd inside {ROW_ACT, ROW_REFPB} && activate_prev |-> faw_after_prev);
+      row_cmd inside {ROW_ACT, ROW_REFPB, ROW_RFM} && activate_prev |-> faw_after_prev);
   prea_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_cmd == ROW_PREA |-> prea_prev && !any_prev);
@@ -107,13 +116,13 @@ module sbm_bank_timing_chk
       row_cmd == ROW_REFAB |-> refab_prev && !any_prev);
   row_cmd_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_cmd inside {ROW_NOP, ROW_ACT, ROW_PRE, ROW_PREA, ROW_REFPB, ROW_REFAB});
+      row_cmd inside {ROW_NOP, ROW_ACT, ROW_PRE, ROW_PREA, ROW_REFPB, ROW_REFAB, ROW_RFM});
 
   // The readiness does not see the commands of the previous cycle, so a bank addressed then must
   // be left alone by the commands below.
   act_after_bank_command :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_cmd inside {ROW_ACT, ROW_REFPB}
+      row_cmd inside {ROW_ACT, ROW_REFPB, ROW_RFM}
       |-> !act_prev[row_bank] && !closing_prev[row_bank] && !refresh_prev[row_bank]);
   pre_after_bank_command :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,7 +154,8 @@ module sbm_bank_timing_chk
     // The row command removes its bank from the columns of the cycle.
     col_not_row_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        col_dram[s] && row_cmd inside {ROW_ACT, ROW_PRE, ROW_REFPB} |-> col_bank != row_bank);
+        col_dram[s] && row_cmd inside {ROW_ACT, ROW_PRE, ROW_REFPB, ROW_RFM}
+        |-> col_bank != row_bank);
     col_not_prea :
     assert property (@(posedge clk) disable iff (!rst_n)
         col_dram[s] |-> !(row_cmd inside {ROW_PREA, ROW_REFAB}));
@@ -181,6 +191,44 @@ module sbm_bank_timing_chk
     assert property (@(posedge clk) disable iff (!rst_n) closing_banks[b] |=> !open_q[b]);
     all_closed_idle :
     assert property (@(posedge clk) disable iff (!rst_n) timing_all_closed |-> !open_q[b]);
+  end
+
+  // RFM
+  // The checker keeps its own count of cycles since each bank's RFM. Row commands of one
+  // pseudo-channel share a phase, so a gap of n cycles is 4n CK.
+  localparam int RFM_SINCE_MAX = 1 << TLONG_W;
+
+  int since_rfm_q[NUM_BANKS];
+  logic [NUM_BANKS-1:0] rfm_wait;  // still within tRFM of the bank's RFM
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) since_rfm_q[b] <= RFM_SINCE_MAX;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (rfm_banks[b]) since_rfm_q[b] <= 1;
+        else if (since_rfm_q[b] < RFM_SINCE_MAX) since_rfm_q[b] <= since_rfm_q[b] + 1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rfm_wait
+    assign rfm_wait[b] = NUM_PHASES * since_rfm_q[b] < int'(cfg.timing.rfm);
+  end
+
+  rfm_to_closed_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) row_cmd == ROW_RFM |-> !open_q[row_bank]);
+  rfm_busy_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd inside {ROW_ACT, ROW_PRE, ROW_REFPB, ROW_RFM} |-> !rfm_wait[row_bank]);
+  rfm_busy_all_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd inside {ROW_PREA, ROW_REFAB} |-> rfm_wait == '0);
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_rfm_column
+    rfm_busy_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        col_dram[s] |-> !rfm_wait[sched_col_issue[s].bank]);
   end
 
   all_closed_quiet :
