@@ -25,6 +25,7 @@ module sbm_sched_issue_decode
     output logic        [NUM_BANKS-1:0][COL_SLOTS-1:0] bank_wr_ok,
     output bank_mask_t                                 issue_hit_bank,
     output bank_mask_t                                 sched_act_event,
+    output logic                                       sched_rfm_event,
     output bank_mask_t                                 sched_hit_event,
     output logic        [          2:0]                sched_busy_phases
 );
@@ -38,8 +39,10 @@ module sbm_sched_issue_decode
   bank_mask_t [COL_SLOTS-1:0]             col_bank_q;
   logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_d;  // DRAM column to the group
   logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q;
-  bank_mask_t                             row_settle_d;  // ACT, PRE, REFPB, PREA or REFAB
+  bank_mask_t                             row_settle_d;  // ACT, PRE, REFPB, RFM, PREA or REFAB
   bank_mask_t                             row_settle_q;
+  logic                                   activate_d;  // ACT, REFPB or RFM, each an activate
+  logic                                   activate_q;
 
   always_comb begin
     for (int s = 0; s < COL_SLOTS; s++) begin
@@ -55,8 +58,11 @@ module sbm_sched_issue_decode
     for (int b = 0; b < NUM_BANKS; b++) begin
       row_settle_d[b] = row_issue_d.cmd == ROW_PREA || row_issue_d.cmd == ROW_REFAB ||
           ((row_issue_d.cmd == ROW_ACT || row_issue_d.cmd == ROW_PRE ||
-            row_issue_d.cmd == ROW_REFPB) && row_issue_d.bank == bank_t'(b));
+            row_issue_d.cmd == ROW_REFPB || row_issue_d.cmd == ROW_RFM) &&
+           row_issue_d.bank == bank_t'(b));
     end
+    activate_d = row_issue_d.cmd == ROW_ACT || row_issue_d.cmd == ROW_REFPB ||
+        row_issue_d.cmd == ROW_RFM;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -64,23 +70,22 @@ module sbm_sched_issue_decode
       col_bank_q   <= '0;
       col_group_q  <= '0;
       row_settle_q <= '0;
+      activate_q   <= 1'b0;
     end else begin
       col_bank_q   <= col_bank_d;
       col_group_q  <= col_group_d;
       row_settle_q <= row_settle_d;
+      activate_q   <= activate_d;
     end
   end
 
   // ISSUE DECODE
   logic       [COL_SLOTS-1:0] issue_dram;
-  logic                       issue_activate;  // ACT or REFPB, both count for tRRD and tFAW
   bank_mask_t                 issue_ap_bank;
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_issue_decode
     assign issue_dram[s] = col_issue_q[s].valid && !col_issue_q[s].fwd;
   end
-
-  assign issue_activate = row_issue_q.cmd == ROW_ACT || row_issue_q.cmd == ROW_REFPB;
 
   always_comb begin
     issue_ap_bank  = '0;
@@ -180,7 +185,7 @@ module sbm_sched_issue_decode
   end
 
   // BANK READINESS AFTER THE ISSUE REGISTERS
-  // A bank given ACT, PRE, REFPB or a column with auto-precharge takes nothing in this search,
+  // A bank given ACT, PRE, REFPB, RFM or a column with auto-precharge takes nothing in this search,
   // and PREA or REFAB closes every bank.
   logic       [NUM_BG-1:0] group_act_ok;
   bank_mask_t              bank_settling;
@@ -188,7 +193,7 @@ module sbm_sched_issue_decode
   for (genvar g = 0; g < NUM_BG; g++) begin : g_group_act
     logic same;
     assign same = row_issue_q.bank[BANK_W-1:BA_W] == BG_W'(g);
-    assign group_act_ok[g] = !issue_activate ||
+    assign group_act_ok[g] = !activate_q ||
         (timing_faw_ok_after_act && (same ? gap_ok_q.rrd_l : gap_ok_q.rrd_s));
   end
 
@@ -226,6 +231,8 @@ module sbm_sched_issue_decode
   // valid bits ended later than every other register of the search.
   bank_mask_t                 event_act_d;
   bank_mask_t                 event_act_q;  // ACT of the row issue register
+  logic                       event_rfm_d;
+  logic                       event_rfm_q;  // RFM in the row issue register
   bank_mask_t [COL_SLOTS-1:0] event_bank_d;
   bank_mask_t [COL_SLOTS-1:0] event_bank_q;  // bank of each column slot, valid or not
   logic       [COL_SLOTS-1:0] event_dram_d;
@@ -238,6 +245,7 @@ module sbm_sched_issue_decode
     event_act_d  = '0;
     event_bank_d = '0;
     if (row_issue_d.cmd == ROW_ACT) event_act_d[row_issue_d.bank] = 1'b1;
+    event_rfm_d = row_issue_d.cmd == ROW_RFM;
     for (int s = 0; s < COL_SLOTS; s++) begin
       event_bank_d[s][col_issue_d[s].bank] = 1'b1;
       event_dram_d[s] = col_issue_d[s].valid && !col_issue_d[s].fwd;
@@ -247,10 +255,12 @@ module sbm_sched_issue_decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_act_q  <= '0;
+      event_rfm_q  <= 1'b0;
       event_bank_q <= {COL_SLOTS{bank_mask_t'(1)}};  // bank 0, as in the issue registers
       event_dram_q <= '0;
     end else begin
       event_act_q  <= event_act_d;
+      event_rfm_q  <= event_rfm_d;
       event_bank_q <= event_bank_d;
       event_dram_q <= event_dram_d;
     end
@@ -274,6 +284,7 @@ module sbm_sched_issue_decode
   end
 
   assign sched_act_event   = event_act_q;
+  assign sched_rfm_event   = event_rfm_q;
   assign sched_hit_event   = event_column & served_q;
   assign sched_busy_phases = {1'b0, &event_dram_q, ^event_dram_q} << 1;
 
