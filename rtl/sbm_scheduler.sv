@@ -38,6 +38,8 @@ module sbm_scheduler
     input  logic                                                  timing_refab_ok,
     input  logic                                                  timing_all_closed,
     input  bank_mask_t                                            refresh_urgent,
+    input  rfm_req_t                                              rh_rfm_req,
+    input  bank_mask_t                                            rh_act_block,
     output logic                                                  sched_idle,
     input  logic          [       DEPTH-1:0]                      policy_blocked,
     input  logic          [       DEPTH-1:0]                      policy_near_blocked,
@@ -60,6 +62,7 @@ module sbm_scheduler
     output logic                                                  sched_pipe_empty,
     output logic                                                  sched_closed,
     output bank_mask_t                                            sched_act_event,
+    output logic                                                  sched_rfm_event,
     output bank_mask_t                                            sched_hit_event,
     output logic                                                  sched_hold_pre_event,
     output logic          [             2:0]                      sched_busy_phases
@@ -123,6 +126,7 @@ module sbm_scheduler
       .bank_wr_ok             (bank_wr_ok),
       .issue_hit_bank         (issue_hit_bank),
       .sched_act_event        (sched_act_event),
+      .sched_rfm_event        (sched_rfm_event),
       .sched_hit_event        (sched_hit_event),
       .sched_busy_phases      (sched_busy_phases)
   );
@@ -135,6 +139,7 @@ module sbm_scheduler
   logic [COL_SLOTS-1:0] issue_fwd;
   logic                 issue_refpb;
   logic                 issue_refab;
+  logic                 issue_rfm;
   logic                 issue_any;
   logic [          1:0] issue_reads;
   logic [          1:0] issue_fwds;
@@ -147,6 +152,7 @@ module sbm_scheduler
 
   assign issue_refpb = row_issue_q.cmd == ROW_REFPB;
   assign issue_refab = row_issue_q.cmd == ROW_REFAB;
+  assign issue_rfm   = row_issue_q.cmd == ROW_RFM;
   assign issue_any   = row_issue_q.cmd != ROW_NOP || (|issue_read) || (|issue_write);
   assign issue_reads = count2(issue_read);
   assign issue_fwds  = count2(issue_fwd);
@@ -192,54 +198,104 @@ module sbm_scheduler
     end
   end
 
-  // REFRESH AND CLOSE COMMANDS
-  // The request still shows a refresh that sits in the issue registers, so it is dropped for that
-  // cycle. These commands come first in the row search and are known early, so the banks they
-  // close are taken out of this cycle's column search.
+  // REFRESH, MITIGATION AND CLOSE COMMANDS
+  // The refresh request still shows a refresh that sits in the issue registers, and the mitigation
+  // request an RFM there, so each is dropped for that cycle. These commands come first in the row
+  // search and are known early, so the banks they close are taken out of this cycle's column
+  // search.
   logic       ref_masked;
   logic       ref_all_pending;
   logic       ref_bank_pending;
+  logic       ref_urgent_any;
+  logic       ref_urgent;
   bank_mask_t ref_close;
   logic       prea_ok;
   logic       ref_pre_now;
   logic       ref_bank_now;
-  row_cmd_t   urgent_row_cmd;
+  logic       rfm_pending;
+  logic       rfm_pre_now;
+  logic       rfm_bank_now;
+  row_cmd_t   ref_row_cmd;
+  row_cmd_t   rfm_row_cmd;
+  row_cmd_t   close_row_cmd;
+  row_cmd_t   early_row_cmd;
 
-  assign ref_masked        = issue_refpb || issue_refab;
-  assign ref_all_pending   = refresh_req.valid && refresh_req.all_bank && !ref_masked;
-  assign ref_bank_pending  = refresh_req.valid && !refresh_req.all_bank && !ref_masked;
-  assign prea_ok           = timing_prea_ok && !issue_any;
-  assign sched_refab_ready = ref_all_pending && !any_open && timing_refab_ok && !issue_any;
-  assign ref_close         = ref_all_pending ? '1 : ref_bank_pending ? refresh_req.bank_mask : '0;
-  assign ref_pre_now       = |(refresh_req.bank_mask & open_bank & pre_ok);
-  assign ref_bank_now      = |(refresh_req.bank_mask & ~open_bank & ref_ok);
+  assign ref_masked       = issue_refpb || issue_refab;
+  assign ref_all_pending  = refresh_req.valid && refresh_req.all_bank && !ref_masked;
+  assign ref_bank_pending = refresh_req.valid && !refresh_req.all_bank && !ref_masked;
+  assign ref_urgent_any   = |refresh_urgent;
+  assign ref_urgent       = ref_all_pending ? ref_urgent_any :
+      ref_bank_pending && |(refresh_req.bank_mask & refresh_urgent);
+  assign prea_ok          = timing_prea_ok && !issue_any;
+  assign ref_close        = ref_all_pending ? '1 : ref_bank_pending ? refresh_req.bank_mask : '0;
+  assign ref_pre_now      = |(refresh_req.bank_mask & open_bank & pre_ok);
+  assign ref_bank_now     = |(refresh_req.bank_mask & ~open_bank & ref_ok);
+
+  // An urgent all-bank refresh holds back the RFM, because an RFM would keep its bank refreshing
+  // for tRFM while the refresh waits for the other pseudo-channel. Below the urgent level this
+  // channel offers no REFAB while an RFM is owed, so the peer never refreshes alone.
+  assign rfm_pending  = rh_rfm_req.valid && !issue_rfm && !(ref_all_pending && ref_urgent_any);
+  assign rfm_pre_now  = |(rh_rfm_req.bank_mask & open_bank & pre_ok);
+  assign rfm_bank_now = |(rh_rfm_req.bank_mask & ~open_bank & ref_ok);
+
+  assign sched_refab_ready = ref_all_pending && !any_open && timing_refab_ok && !issue_any &&
+      (!rh_rfm_req.valid || ref_urgent_any);
 
   always_comb begin
-    urgent_row_cmd = '{cmd: ROW_NOP, bank: '0, row: '0};
+    ref_row_cmd = '{cmd: ROW_NOP, bank: '0, row: '0};
     if (ref_all_pending) begin
       if (any_open) begin
-        if (prea_ok) urgent_row_cmd.cmd = ROW_PREA;
+        if (prea_ok) ref_row_cmd.cmd = ROW_PREA;
       end else if (sched_refab_ready && peer_refab_ready) begin
-        urgent_row_cmd.cmd = ROW_REFAB;
+        ref_row_cmd.cmd = ROW_REFAB;
       end
     end else if (ref_bank_pending) begin
-      urgent_row_cmd.bank = refresh_req.bank;
-      if (ref_pre_now) urgent_row_cmd.cmd = ROW_PRE;
-      else if (ref_bank_now) urgent_row_cmd.cmd = ROW_REFPB;
+      ref_row_cmd.bank = refresh_req.bank;
+      if (ref_pre_now) ref_row_cmd.cmd = ROW_PRE;
+      else if (ref_bank_now) ref_row_cmd.cmd = ROW_REFPB;
     end
-    if (urgent_row_cmd.cmd == ROW_NOP && pwr_pc_ctrl.close_all && any_open) begin
-      if (prea_ok) begin
-        urgent_row_cmd.cmd = ROW_PREA;
-      end else if (|pre_ok) begin
-        urgent_row_cmd.cmd  = ROW_PRE;
-        urgent_row_cmd.bank = first_bank(pre_ok);
+  end
+
+  always_comb begin
+    rfm_row_cmd = '{cmd: ROW_NOP, bank: '0, row: '0};
+    if (rfm_pending) begin
+      if (rfm_pre_now) begin
+        rfm_row_cmd = '{cmd: ROW_PRE, bank: rh_rfm_req.bank, row: '0};
+      end else if (rfm_bank_now) begin
+        rfm_row_cmd = '{cmd: ROW_RFM, bank: rh_rfm_req.bank, row: rh_rfm_req.row};
       end
     end
   end
 
-  // Columns are blocked from the same terms as the refresh command above, formed per bank. The
-  // refresh block drops a candidate after the per-cell search rather than before it, so the
-  // refresh request stays off the front of the search. A close for power-down blocks every column.
+  always_comb begin
+    close_row_cmd = '{cmd: ROW_NOP, bank: '0, row: '0};
+    if (pwr_pc_ctrl.close_all && any_open) begin
+      if (prea_ok) begin
+        close_row_cmd.cmd = ROW_PREA;
+      end else if (|pre_ok) begin
+        close_row_cmd.cmd  = ROW_PRE;
+        close_row_cmd.bank = first_bank(pre_ok);
+      end
+    end
+  end
+
+  // Urgent refresh, then the mitigation, then a due refresh, then the closes
+  always_comb begin
+    if (ref_urgent && ref_row_cmd.cmd != ROW_NOP) begin
+      early_row_cmd = ref_row_cmd;
+    end else if (rfm_row_cmd.cmd != ROW_NOP) begin
+      early_row_cmd = rfm_row_cmd;
+    end else if (ref_row_cmd.cmd != ROW_NOP) begin
+      early_row_cmd = ref_row_cmd;
+    end else begin
+      early_row_cmd = close_row_cmd;
+    end
+  end
+
+  // Columns are blocked from the same terms as the commands above, formed per bank. The block
+  // drops a candidate after the per-cell search rather than before it, so the refresh and
+  // mitigation requests stay off the front of the search. A close for power-down blocks every
+  // column.
   logic       col_block_all;
   bank_mask_t ref_col_block;
 
@@ -247,9 +303,11 @@ module sbm_scheduler
       (any_open ? prea_ok : sched_refab_ready && peer_refab_ready));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_col_block
-    assign ref_col_block[b] = ref_bank_pending && refresh_req.bank_mask[b] &&
-        (open_bank[b] ? pre_ok[b] : ref_ok[b]);
+    assign ref_col_block[b] = (open_bank[b] ? pre_ok[b] : ref_ok[b]) &&
+        ((ref_bank_pending && refresh_req.bank_mask[b]) ||
+         (rfm_pending && rh_rfm_req.bank_mask[b]));
   end
+
   // COMPLETIONS
   // A write that leaves without a DRAM write takes column slot 1 with no command, in a batch of
   // either direction, and the column search leaves that slot free in its cycle.
@@ -419,7 +477,7 @@ module sbm_scheduler
   assign cur_taken = dir_write_q ? wq_taken : rq_taken;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_act_ok
-    assign act_bank_ok[b] = act_ok[b] && !refresh_urgent[b] && !ref_close[b];
+    assign act_bank_ok[b] = act_ok[b] && !refresh_urgent[b] && !ref_close[b] && !rh_act_block[b];
   end
 
   always_comb begin
@@ -446,8 +504,8 @@ module sbm_scheduler
   assign hold_cand = policy_hold_close & pre_ok;
 
   always_comb begin
-    if (urgent_row_cmd.cmd != ROW_NOP) begin
-      row_issue_d = urgent_row_cmd;
+    if (early_row_cmd.cmd != ROW_NOP) begin
+      row_issue_d = early_row_cmd;
     end else if (|hold_cand) begin
       row_issue_d = '{cmd: ROW_PRE, bank: first_bank(hold_cand), row: '0};
     end else if (act_valid) begin
@@ -469,7 +527,7 @@ module sbm_scheduler
       col_issue_q <= col_issue_d;
       col_row_q   <= col_row_d;
       row_issue_q <= row_issue_d;
-      hold_pre_q  <= urgent_row_cmd.cmd == ROW_NOP && |hold_cand;
+      hold_pre_q  <= early_row_cmd.cmd == ROW_NOP && |hold_cand;
     end
   end
 

@@ -23,6 +23,12 @@ module sbm_scheduler_chk
     input logic         [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q,
     input bank_mask_t                               row_settle_q,
     input bank_mask_t                               event_act_q,
+    input logic                                     event_rfm_q,
+    input bank_mask_t                               pre_ok,
+    input bank_mask_t                               ref_ok,
+    input ref_req_t                                 refresh_req,
+    input rfm_req_t                                 rh_rfm_req,
+    input bank_mask_t                               rh_act_block,
     input bank_mask_t   [COL_SLOTS-1:0]             event_bank_q,
     input logic         [COL_SLOTS-1:0]             event_dram_q,
     input pwr_pc_ctrl_t                             pwr_pc_ctrl,
@@ -118,7 +124,9 @@ module sbm_scheduler_chk
   always_comb begin
     settling = '0;
     if (row_issue_q.cmd inside {ROW_PREA, ROW_REFAB}) settling = '1;
-    if (row_issue_q.cmd inside {ROW_ACT, ROW_PRE, ROW_REFPB}) settling[row_issue_q.bank] = 1'b1;
+    if (row_issue_q.cmd inside {ROW_ACT, ROW_PRE, ROW_REFPB, ROW_RFM}) begin
+      settling[row_issue_q.bank] = 1'b1;
+    end
     for (int s = 0; s < COL_SLOTS; s++) begin
       if (col_issue_q[s].valid && !col_issue_q[s].fwd && col_issue_q[s].ap) begin
         settling[col_issue_q[s].bank] = 1'b1;
@@ -189,7 +197,7 @@ module sbm_scheduler_chk
     row_bank_not_in_columns :
     assert property (@(posedge clk) disable iff (!rst_n)
         col_issue_q[s].valid && !col_issue_q[s].fwd &&
-        row_issue_q.cmd inside {ROW_PRE, ROW_REFPB, ROW_ACT}
+        row_issue_q.cmd inside {ROW_PRE, ROW_REFPB, ROW_ACT, ROW_RFM}
         |-> row_issue_q.bank != col_issue_q[s].bank);
     no_column_with_all_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -229,6 +237,57 @@ module sbm_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       row_issue_d.cmd == ROW_PRE |-> timing_bank_ready[row_issue_d.bank].open &&
       !settling[row_issue_d.bank]);
+
+  // MITIGATION
+  // The request still names the bank of an RFM in the issue registers, so one mitigation would be
+  // sent twice if the search did not drop it.
+  bank_t rfm_bank;
+  logic  rfm_owed;  // requested and not in the issue registers
+  logic  rfm_pre_ready;
+  logic  rfm_ready;
+
+  assign rfm_bank = rh_rfm_req.bank;
+  assign rfm_owed = rh_rfm_req.valid && row_issue_q.cmd != ROW_RFM;
+  assign rfm_pre_ready = rfm_owed && timing_bank_ready[rfm_bank].open && pre_ok[rfm_bank];
+  assign rfm_ready = rfm_owed && !timing_bank_ready[rfm_bank].open && ref_ok[rfm_bank];
+
+  request_mask_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rh_rfm_req.valid |-> rh_rfm_req.bank_mask == bank_mask_t'(1) << rh_rfm_req.bank);
+  activate_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_issue_d.cmd == ROW_ACT |-> !rh_act_block[row_issue_d.bank]);
+  rfm_as_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_issue_d.cmd == ROW_RFM |-> rh_rfm_req.valid && row_issue_d.bank == rh_rfm_req.bank &&
+      row_issue_d.row == rh_rfm_req.row);
+  rfm_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_issue_q.cmd == ROW_RFM |-> row_issue_d.cmd != ROW_RFM);
+  rfm_to_idle_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_issue_d.cmd == ROW_RFM |-> !timing_bank_ready[row_issue_d.bank].open &&
+      timing_bank_ready[row_issue_d.bank].ref_ok && !settling[row_issue_d.bank]);
+  rfm_bank_not_in_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_issue_d.cmd == ROW_RFM || (row_issue_d.cmd == ROW_PRE && rfm_pre_ready &&
+      row_issue_d.bank == rfm_bank)
+      |-> !(dram_pick[0] && col_issue_d[0].bank == row_issue_d.bank) &&
+      !(dram_pick[1] && col_issue_d[1].bank == row_issue_d.bank));
+  column_after_rfm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_issue_q.cmd == ROW_RFM
+      |-> !(dram_pick[0] && col_issue_d[0].bank == row_issue_q.bank) &&
+      !(dram_pick[1] && col_issue_d[1].bank == row_issue_q.bank));
+
+  // With no refresh requested, an owed mitigation that can go now takes the row command.
+  rfm_precharge_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rfm_pre_ready && !refresh_req.valid
+      |-> row_issue_d.cmd == ROW_PRE && row_issue_d.bank == rfm_bank);
+  rfm_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rfm_ready && !refresh_req.valid |-> row_issue_d.cmd == ROW_RFM);
 
   // HOLD
   hold_stops_columns :
@@ -308,7 +367,7 @@ module sbm_scheduler_chk
     end
     case (row_issue_q.cmd)
       ROW_PREA, ROW_REFAB: row_settle_expect = '1;
-      ROW_ACT, ROW_PRE, ROW_REFPB: row_settle_expect = bank_mask_t'(1) << row_issue_q.bank;
+      ROW_ACT, ROW_PRE, ROW_REFPB, ROW_RFM: row_settle_expect = bank_mask_t'(1) << row_issue_q.bank;
       default: row_settle_expect = '0;
     endcase
   end
@@ -332,6 +391,8 @@ module sbm_scheduler_chk
   event_act_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       event_act_q == ((row_issue_q.cmd == ROW_ACT) ? bank_mask_t'(1) << row_issue_q.bank : '0));
+  event_rfm_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) event_rfm_q == (row_issue_q.cmd == ROW_RFM));
   event_bank_copy :
   assert property (@(posedge clk) disable iff (!rst_n) event_bank_q == bank_expect);
   event_dram_copy :
@@ -427,6 +488,12 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .col_group_q      (u_issue_decode.col_group_q),
     .row_settle_q     (u_issue_decode.row_settle_q),
     .event_act_q      (u_issue_decode.event_act_q),
+    .event_rfm_q      (u_issue_decode.event_rfm_q),
+    .pre_ok           (pre_ok),
+    .ref_ok           (ref_ok),
+    .refresh_req      (refresh_req),
+    .rh_rfm_req       (rh_rfm_req),
+    .rh_act_block     (rh_act_block),
     .event_bank_q     (u_issue_decode.event_bank_q),
     .event_dram_q     (u_issue_decode.event_dram_q),
     .pwr_pc_ctrl      (pwr_pc_ctrl),
