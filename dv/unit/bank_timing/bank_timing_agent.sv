@@ -148,7 +148,7 @@ module bank_timing_agent
     if (with_refresh && row_now.cmd == ROW_REFAB) return 1;
     if (int'(row_now.bank) == b) begin
       if (row_now.cmd inside {ROW_ACT, ROW_PRE}) return 1;
-      if (with_refresh && row_now.cmd == ROW_REFPB) return 1;
+      if (with_refresh && row_now.cmd inside {ROW_REFPB, ROW_RFM}) return 1;
     end
     for (int s = 0; s < COL_SLOTS; s++) begin
       if (dram_column(col_now[s]) && col_now[s].ap && int'(col_now[s].bank) == b) return 1;
@@ -161,7 +161,7 @@ module bank_timing_agent
     ok = ready_bit;
     if (!ok) return 0;
     if (!spaced(!bank_touched(b, 1), "bank addressed")) return 0;
-    if (row_now.cmd inside {ROW_ACT, ROW_REFPB}) begin
+    if (row_now.cmd inside {ROW_ACT, ROW_REFPB, ROW_RFM}) begin
       bit same_group;
       same_group = timing_checker::group_of(int'(row_now.bank)) == timing_checker::group_of(b);
       ok &= spaced(
@@ -252,7 +252,8 @@ module bank_timing_agent
         row_next.cmd = ROW_REFAB;
       end else if (roll < refresh_rate && ref_mask != '0) begin
         row_bank = pick_from(ref_mask);
-        row_next.cmd = ROW_REFPB;
+        row_next.cmd = ($urandom_range(1) == 0) ? ROW_REFPB : ROW_RFM;
+        if (row_next.cmd == ROW_RFM) row_next.row = row_t'($urandom);
       end else if (roll < 55 && act_mask != '0) begin
         row_bank = pick_from(act_mask);
         row_next.cmd = ROW_ACT;
@@ -314,10 +315,11 @@ module bank_timing_agent
           ROW_PRE:   kind = CMD_PRE;
           ROW_PREA:  kind = CMD_PREA;
           ROW_REFPB: kind = CMD_REFPB;
+          ROW_RFM:   kind = CMD_RFM;
           default:   kind = CMD_REFAB;
         endcase
         if (last_row_cycle == cycle - 1) row_after_row++;
-        if (kind inside {CMD_ACT, CMD_REFPB} && last_activate_cycle == cycle - 1)
+        if (kind inside {CMD_ACT, CMD_REFPB, CMD_RFM} && last_activate_cycle == cycle - 1)
           act_after_activate++;
         why = model.issue(kind, int'(row_now.bank), int'(row_now.row), 0, base + longint'(phase));
         checks++;
@@ -360,7 +362,7 @@ module bank_timing_agent
         last_column_cycle[timing_checker::group_of(int'(col_now[s].bank))] = cycle;
     end
     if (row_now.cmd != ROW_NOP) last_row_cycle = cycle;
-    if (row_now.cmd inside {ROW_ACT, ROW_REFPB}) last_activate_cycle = cycle;
+    if (row_now.cmd inside {ROW_ACT, ROW_REFPB, ROW_RFM}) last_activate_cycle = cycle;
   endtask
 
   // A new model at each reset, with the rates of this run

@@ -149,6 +149,14 @@ module tb_bank_timing;
     void'(m.issue(CMD_REFAB, 0, 0, 0, c));
     probe(m, CMD_ACT, 9, c + m.rfcab, "tRFCab");
     m = new(0, t);
+    void'(m.issue(CMD_RFM, 7, 0, 0, c));
+    probe(m, CMD_REFPB, 7, c + m.rfm, "tRFM");
+    probe(m, CMD_ACT, 6, c + m.rrd_l, "tRRD_L");
+    m = new(0, t);
+    void'(m.issue(CMD_ACT, 7, 1, 0, c));
+    void'(m.issue(CMD_PRE, 7, 0, 0, c + m.ras));
+    probe(m, CMD_RFM, 7, c + m.rc, "tRC");
+    m = new(0, t);
     void'(m.issue(CMD_ACT, 9, 1, 0, c));
     void'(m.issue(CMD_PRE, 9, 0, 0, c + m.ras));
     probe(m, CMD_REFAB, 0, c + m.ras + m.rp, "bank 9 not idle");
@@ -197,6 +205,7 @@ module tb_bank_timing;
     t.rtw = T_W'($urandom_range((turnaround > 0) ? turnaround : 0, int'(t.rl) + 10));
     t.rfcpb = TLONG_W'($urandom_range(int'(t.rrd_l), 120));
     t.rfcab = TLONG_W'($urandom_range(1, 200));
+    t.rfm = TLONG_W'($urandom_range(int'(t.rrd_l), 300));
     return t;
   endfunction
 
@@ -225,6 +234,7 @@ module tb_bank_timing;
     t.rtw = T_W'($urandom_range((turnaround > 0) ? turnaround : 0, 12));
     t.rfcpb = TLONG_W'($urandom_range(int'(t.rrd_l), 12));
     t.rfcab = TLONG_W'($urandom_range(1, 12));
+    t.rfm = TLONG_W'($urandom_range(int'(t.rrd_l), 12));
     return t;
   endfunction
 
@@ -250,6 +260,7 @@ module tb_bank_timing;
     t.rtw = 2;
     t.rfcpb = 1;
     t.rfcab = 1;
+    t.rfm = 1;
     return t;
   endfunction
 
@@ -274,6 +285,7 @@ module tb_bank_timing;
     t.rtw = T_W'($urandom_range(int'(t.rl) + 2 - int'(t.wl), 255));
     t.rfcpb = TLONG_W'($urandom_range(int'(t.rrd_l), 1023));
     t.rfcab = TLONG_W'($urandom_range(900, 1023));
+    t.rfm = TLONG_W'($urandom_range(900, 1023));
     return t;
   endfunction
 
@@ -331,7 +343,7 @@ module tb_bank_timing;
     @(posedge clk);
 
     // every command kind must have been tried
-    for (int k = int'(CMD_ACT); k <= int'(CMD_WR); k++) begin
+    for (int k = int'(CMD_ACT); k <= int'(CMD_RFM); k++) begin
       check(u_pc0.issued[cmd_kind_e'(k)] > 0 && u_pc1.issued[cmd_kind_e'(k)] > 0, $sformatf(
             "no %s issued", cmd_name(cmd_kind_e'(k))));
     end
@@ -349,10 +361,10 @@ module tb_bank_timing;
             correction_rules[i]), $sformatf("correction for %s never needed", correction_rules[i]));
     end
 
-    $display("commands pc0 ACT %0d PRE %0d PREA %0d REFPB %0d REFAB %0d RD %0d WR %0d",
+    $display("commands pc0 ACT %0d PRE %0d PREA %0d REFPB %0d REFAB %0d RFM %0d RD %0d WR %0d",
              u_pc0.issued[CMD_ACT], u_pc0.issued[CMD_PRE], u_pc0.issued[CMD_PREA],
-             u_pc0.issued[CMD_REFPB], u_pc0.issued[CMD_REFAB], u_pc0.issued[CMD_RD],
-             u_pc0.issued[CMD_WR]);
+             u_pc0.issued[CMD_REFPB], u_pc0.issued[CMD_REFAB], u_pc0.issued[CMD_RFM],
+             u_pc0.issued[CMD_RD], u_pc0.issued[CMD_WR]);
     foreach (u_pc0.corrected[rule]) $display("pc0 correction %s: %0d", rule, u_pc0.corrected[rule]);
     checks += u_pc0.checks + u_pc1.checks;
     errors += u_pc0.errors + u_pc1.errors;

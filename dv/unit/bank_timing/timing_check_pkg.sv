@@ -11,7 +11,8 @@ package timing_check_pkg;
     CMD_REFPB,
     CMD_REFAB,
     CMD_RD,
-    CMD_WR
+    CMD_WR,
+    CMD_RFM
   } cmd_kind_e;
 
   // A command seen on the interface, for directed checks on the order and placement
@@ -31,6 +32,7 @@ package timing_check_pkg;
       CMD_REFPB: return "REFPB";
       CMD_REFAB: return "REFAB";
       CMD_RD:    return "RD";
+      CMD_RFM:   return "RFM";
       default:   return "WR";
     endcase
   endfunction
@@ -43,7 +45,7 @@ package timing_check_pkg;
     int pc_id;
     // timing set in CK
     longint rcd, rp, ras, rc, rrd_s, rrd_l, faw, ccd_s, ccd_l, wtr_s, wtr_l, rtp, wr, rl, wl, rtw;
-    longint rfcpb, rfcab;
+    longint rfcpb, rfcab, rfm;
     int errors;
     int commands;
 
@@ -53,7 +55,8 @@ package timing_check_pkg;
     longint act_ck[NUM_BANKS];
     longint closed_ck[NUM_BANKS];  // PRE, PREA or auto-precharge point
     longint refresh_end[NUM_BANKS];
-    longint activate_ck[NUM_BANKS];  // latest ACT or REFPB
+    string refresh_rule[NUM_BANKS];  // tRFCpb or tRFM, whichever set refresh_end
+    longint activate_ck[NUM_BANKS];  // latest ACT, REFPB or RFM
     longint read_ck[NUM_BANKS];
     longint write_end[NUM_BANKS];
 
@@ -62,7 +65,7 @@ package timing_check_pkg;
     longint group_write_end[NUM_BG];
     longint last_read;
     longint refab_end;
-    longint activates[$];  // latest four ACT or REFPB
+    longint activates[$];  // latest four ACT, REFPB or RFM
     bit data_busy[longint];
 
     function new(int pc_id, timing_t t);
@@ -76,6 +79,7 @@ package timing_check_pkg;
         act_ck[b] = NEVER;
         closed_ck[b] = NEVER;
         refresh_end[b] = NEVER;
+        refresh_rule[b] = "tRFCpb";
         activate_ck[b] = NEVER;
         read_ck[b] = NEVER;
         write_end[b] = NEVER;
@@ -107,6 +111,7 @@ package timing_check_pkg;
       rtw = longint'(t.rtw);
       rfcpb = longint'(t.rfcpb);
       rfcab = longint'(t.rfcab);
+      rfm = longint'(t.rfm);
     endfunction
 
     static function int group_of(int bank);
@@ -163,17 +168,10 @@ package timing_check_pkg;
       string why = "";
       need(why, ck >= refab_end, "tRFCab");
       case (kind)
-        CMD_ACT: begin
+        CMD_ACT, CMD_REFPB, CMD_RFM: begin
           need(why, !open[b], "bank open");
           need(why, ck >= closed_ck[b] + rp, "tRP");
-          need(why, ck >= refresh_end[b], "tRFCpb");
-          need(why, ck >= act_ck[b] + rc, "tRC");
-          activate_rules(why, b, ck);
-        end
-        CMD_REFPB: begin
-          need(why, !open[b], "bank open");
-          need(why, ck >= closed_ck[b] + rp, "tRP");
-          need(why, ck >= refresh_end[b], "tRFCpb");
+          need(why, ck >= refresh_end[b], refresh_rule[b]);
           need(why, ck >= act_ck[b] + rc, "tRC");
           activate_rules(why, b, ck);
         end
@@ -289,6 +287,12 @@ package timing_check_pkg;
         end
         CMD_REFPB: begin
           refresh_end[b] = ck + rfcpb;
+          refresh_rule[b] = "tRFCpb";
+          note_activate(b, ck);
+        end
+        CMD_RFM: begin
+          refresh_end[b] = ck + rfm;
+          refresh_rule[b] = "tRFM";
           note_activate(b, ck);
         end
         CMD_PRE: begin
