@@ -31,5 +31,6 @@ rtl/sbm_sched_issue_pipe.sv
 rtl/sbm_sched_issue_decode.sv
 rtl/sbm_scheduler.sv
 rtl/sbm_refresh.sv
+rtl/sbm_rh_tracker.sv
 rtl/sbm_pc.sv
 rtl/sbm_top.sv
