@@ -65,36 +65,43 @@ module sbm_rh_tracker
   assign threshold_less_two = cfg.rh_threshold - count_t'(2);
 
   // WINDOW
-  // Both counters run down from the start of the first cycle of init_start, which counts as an
-  // armed cycle already, so the first tick can fall in it.
+  // Both counters run down from the start of the first cycle of init_start, which is already an
+  // armed cycle, so the first tick can fall in it. The clear that reaches every table is
+  // registered a cycle ahead, to keep the input and the counters off its fan-out. It misses a
+  // clear in the first cycle (a window of one tREFI of 4 CK), which finds the tables empty
+  // because no ACT comes before initialization starts.
   logic                   window_armed_q;
   logic [    TREFI_W-1:0] refi_left_q;
   logic [RH_WINDOW_W-1:0] window_left_q;
+  logic                   window_clear_q;
   logic                   window_running;
   logic [    TREFI_W-1:0] refi_left;
   logic [RH_WINDOW_W-1:0] window_left;
   logic                   refi_tick;
-  logic                   window_clear;
+  logic                   window_end;
+  logic [    TREFI_W-1:0] refi_left_next;
+  logic [RH_WINDOW_W-1:0] window_left_next;
 
-  assign window_running = window_armed_q || init_start;
-  assign refi_left      = window_armed_q ? refi_left_q : cfg.timing.refi;
-  assign window_left    = window_armed_q ? window_left_q : cfg.rh_window;
-  assign refi_tick      = window_running && refi_left <= TREFI_W'(CK_PER_CYCLE);
-  assign window_clear   = refi_tick && window_left == RH_WINDOW_W'(1);
+  assign window_running   = window_armed_q || init_start;
+  assign refi_left        = window_armed_q ? refi_left_q : cfg.timing.refi;
+  assign window_left      = window_armed_q ? window_left_q : cfg.rh_window;
+  assign refi_tick        = refi_left <= TREFI_W'(CK_PER_CYCLE);
+  assign window_end       = refi_tick && window_left == RH_WINDOW_W'(1);
+  assign refi_left_next   = refi_left - TREFI_W'(CK_PER_CYCLE) + (refi_tick ? cfg.timing.refi : '0);
+  assign window_left_next = window_end ? cfg.rh_window : window_left - RH_WINDOW_W'(refi_tick);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_armed_q <= 1'b0;
       refi_left_q    <= '0;
       window_left_q  <= '0;
+      window_clear_q <= 1'b0;
     end else if (window_running) begin
       window_armed_q <= 1'b1;
-      refi_left_q    <= refi_left - TREFI_W'(CK_PER_CYCLE) + (refi_tick ? cfg.timing.refi : '0);
-      if (window_clear) begin
-        window_left_q <= cfg.rh_window;
-      end else begin
-        window_left_q <= window_left - RH_WINDOW_W'(refi_tick);
-      end
+      refi_left_q    <= refi_left_next;
+      window_left_q  <= window_left_next;
+      window_clear_q <= refi_left_next <= TREFI_W'(CK_PER_CYCLE)
+                        && window_left_next == RH_WINDOW_W'(1);
     end
   end
 
@@ -161,7 +168,7 @@ module sbm_rh_tracker
       lookup.match_count |= count_sel[i] & {RH_COUNT_W{lookup.match[i]}};
     end
     lookup.spill = spill_sel;
-    if (window_clear) begin
+    if (window_clear_q) begin
       lookup      = '0;
       lookup.free = '1;
     end
@@ -243,7 +250,7 @@ module sbm_rh_tracker
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           table_valid_q[b][i] <= 1'b0;
-        end else if (window_clear) begin
+        end else if (window_clear_q) begin
           table_valid_q[b][i] <= 1'b0;
         end else if (write) begin
           table_valid_q[b][i] <= 1'b1;
@@ -261,7 +268,7 @@ module sbm_rh_tracker
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         spill_q[b] <= '0;
-      end else if (window_clear) begin
+      end else if (window_clear_q) begin
         spill_q[b] <= '0;
       end else if (spill_write) begin
         spill_q[b] <= count_next;
@@ -305,7 +312,7 @@ module sbm_rh_tracker
   logic       rfm_req_load;
   bank_mask_t next_mask;
 
-  assign rfm_req_load = !rfm_req_q.valid || rfm_issue;
+  assign rfm_req_load = !rfm_req_q.valid || (rfm_mask & rfm_req_q.bank_mask) != '0;
   assign next_mask    = lowest_bank(owed_next);
 
   always_comb begin

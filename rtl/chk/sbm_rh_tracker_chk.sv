@@ -16,6 +16,9 @@ module sbm_rh_tracker_chk
     input logic                                                    rh_busy,
     input logic                                                    rh_overflow_event,
     input logic                                                    window_running,
+    input logic                                                    window_armed_q,
+    input logic                                                    window_end,
+    input logic                                                    window_clear_q,
     input logic                                                    act_valid_s1,
     input bank_mask_t                                              act_bank_mask_s1,
     input logic                                                    act_valid_s2,
@@ -44,6 +47,14 @@ module sbm_rh_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cfg.rh_enable && window_running |-> cfg.timing.refi >= TREFI_W'(4)
       && cfg.rh_window != '0 && cfg.rh_threshold >= RH_THRESHOLD_MIN);
+
+  // WINDOW
+  // The registered clear leaves out only the first cycle, which no ACT can reach.
+  clear_at_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_armed_q |-> window_clear_q == window_end);
+  act_after_init_start :
+  assert property (@(posedge clk) disable iff (!rst_n) act |-> window_running);
 
   // DISABLED
   disabled_quiet :
@@ -138,6 +149,9 @@ bind sbm_rh_tracker sbm_rh_tracker_chk #(
     .rh_busy          (rh_busy),
     .rh_overflow_event(rh_overflow_event),
     .window_running   (window_running),
+    .window_armed_q   (window_armed_q),
+    .window_end       (window_end),
+    .window_clear_q   (window_clear_q),
     .act_valid_s1     (act_valid_s1),
     .act_bank_mask_s1 (act_bank_mask_s1),
     .act_valid_s2     (act_valid_s2),
