@@ -1,4 +1,4 @@
-// One pseudo-channel engine: queues, page policy, bank timing, scheduler and refresh.
+// One pseudo-channel engine: queues, policy, timing, scheduler, refresh and row-hammer tracker.
 module sbm_pc
   import sbm_pkg::*;
 #(
@@ -7,6 +7,7 @@ module sbm_pc
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  cfg_t                                              cfg,
+    input  logic                                              init_start,
     input  rd_insert_t     [INSERT_LANES-1:0]                 rd_insert,
     input  wr_insert_t     [INSERT_LANES-1:0]                 wr_insert,
     input  pend_tag_t      [   PEND_TAGS-1:0]                 rd_pend_tag,
@@ -87,12 +88,21 @@ module sbm_pc
   logic                                                sched_pipe_empty;
   logic                                                sched_closed;
   bank_mask_t                                          sched_act_event;
+  logic                                                sched_rfm_event;
   bank_mask_t                                          sched_hit_event;
   logic                                                sched_hold_pre_event;
   logic        [             2:0]                      sched_busy_phases;
   ref_req_t                                            refresh_req;
   bank_mask_t                                          refresh_urgent;
   logic                                                refresh_due;
+
+  // ROW-HAMMER TRACKER
+  rfm_req_t                                            rh_rfm_req;
+  bank_mask_t                                          rh_owed;
+  bank_mask_t                                          rh_act_block;
+  logic                                                rh_busy;
+  logic                                                rh_overflow_event;
+  bank_mask_t                                          urgent_bank;  // refresh or mitigation owed
 
   sbm_read_queue u_read_queue (
       .clk              (clk),
@@ -162,7 +172,7 @@ module sbm_pc
       .cfg                 (cfg),
       .rq_view             (rq_view),
       .wq_view             (wq_view),
-      .refresh_urgent      (refresh_urgent),
+      .refresh_urgent      (urgent_bank),
       .sched_dir_write     (sched_dir_write),
       .sched_col_issue     (sched_col_issue),
       .sched_row_issue     (sched_row_issue),
@@ -211,6 +221,21 @@ module sbm_pc
       .refresh_due    (refresh_due)
   );
 
+  sbm_rh_tracker u_rh_tracker (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .init_start       (init_start),
+      .sched_row_issue  (sched_row_issue),
+      .rh_rfm_req       (rh_rfm_req),
+      .rh_owed          (rh_owed),
+      .rh_act_block     (rh_act_block),
+      .rh_busy          (rh_busy),
+      .rh_overflow_event(rh_overflow_event)
+  );
+
+  assign urgent_bank = refresh_urgent | rh_owed;
+
   sbm_scheduler #(
       .PC_ID(PC_ID)
   ) u_scheduler (
@@ -245,6 +270,8 @@ module sbm_pc
       .timing_refab_ok        (timing_refab_ok),
       .timing_all_closed      (timing_all_closed),
       .refresh_urgent         (refresh_urgent),
+      .rh_rfm_req             (rh_rfm_req),
+      .rh_act_block           (rh_act_block),
       .sched_idle             (sched_idle),
       .policy_blocked         (policy_blocked),
       .policy_near_blocked    (policy_near_blocked),
@@ -267,6 +294,7 @@ module sbm_pc
       .sched_pipe_empty       (sched_pipe_empty),
       .sched_closed           (sched_closed),
       .sched_act_event        (sched_act_event),
+      .sched_rfm_event        (sched_rfm_event),
       .sched_hit_event        (sched_hit_event),
       .sched_hold_pre_event   (sched_hold_pre_event),
       .sched_busy_phases      (sched_busy_phases)
@@ -293,7 +321,7 @@ module sbm_pc
           empty: rq_count == '0 && wq_count == '0 && sched_pipe_empty && !scrub_inserting,
           closed: sched_closed,
           refresh_due: refresh_due,
-          rh_busy: 1'b0
+          rh_busy: rh_busy
       };
 
   assign pc_events = '{
@@ -305,8 +333,8 @@ module sbm_pc
           busy_phases: sched_busy_phases,
           scrub_read: sched_scrub_read,
           scrub_wb: sched_scrub_wb,
-          rfm: 1'b0,
-          rh_overflow: 1'b0
+          rfm: sched_rfm_event,
+          rh_overflow: rh_overflow_event
       };
 
 endmodule

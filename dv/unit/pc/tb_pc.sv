@@ -50,6 +50,7 @@ module tb_pc;
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg_q),
+      .init_start      (1'b1),
       .rd_insert       (rd_insert),
       .wr_insert       (wr_insert),
       .rd_pend_tag     ('0),

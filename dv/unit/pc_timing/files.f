@@ -7,6 +7,7 @@ rtl/sbm_write_queue.sv
 rtl/sbm_page_policy.sv
 rtl/sbm_bank_timing.sv
 rtl/sbm_refresh.sv
+rtl/sbm_rh_tracker.sv
 rtl/sbm_sched_batch.sv
 rtl/sbm_sched_col_pick.sv
 rtl/sbm_sched_issue_pipe.sv
@@ -22,6 +23,7 @@ rtl/chk/sbm_read_queue_chk.sv
 rtl/chk/sbm_write_queue_chk.sv
 rtl/chk/sbm_bank_timing_chk.sv
 rtl/chk/sbm_refresh_chk.sv
+rtl/chk/sbm_rh_tracker_chk.sv
 rtl/chk/sbm_scheduler_chk.sv
 rtl/chk/sbm_page_policy_chk.sv
 dv/unit/bank_timing/timing_check_pkg.sv

@@ -57,6 +57,7 @@ module pc_timing_agent
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
+      .init_start       (1'b1),
       .rd_insert        (rd_insert),
       .wr_insert        (wr_insert),
       .rd_pend_tag      ('0),
