@@ -338,6 +338,16 @@ module tb_pc;
   longint             group_column_ck                                                   [NUM_BG];
   longint             min_group_gap;  // closest pair of columns of one bank group, in CK
   int                 peer_delay;
+
+  // ROW-HAMMER MODEL
+  // The scenarios use fewer rows per bank than the tracker has entries, so the spillover count
+  // stays zero and every T-th ACT to a row owes a mitigation.
+  int                 rh_count                                                          [NUM_BANKS][int];
+  bit                 rh_owed                                                           [NUM_BANKS];
+  int                 rh_owed_row                                                       [NUM_BANKS];
+  int                 rfms;
+  int                 rfm_events;
+  int                 rh_overflows;
   logic         [7:0] refab_history;
   policy_mode_e [2:0] mode_history;  // mode of the last cycles, for columns picked then
 
@@ -411,6 +421,11 @@ module tb_pc;
     refab_seen = 0;
     acts = 0;
     act_events = 0;
+    foreach (rh_count[b]) rh_count[b].delete();
+    foreach (rh_owed[b]) rh_owed[b] = 0;
+    rfms = 0;
+    rfm_events = 0;
+    rh_overflows = 0;
     hit_events = 0;
     bypass_events = 0;
     disable_events = 0;
@@ -756,6 +771,14 @@ module tb_pc;
       ROW_ACT: begin
         dram_command(CMD_ACT, b, int'(seen_row_cmd.row), 1'b0, ck);
         acts++;
+        if (cfg.rh_enable) rh_activate(b, int'(seen_row_cmd.row));
+      end
+      ROW_RFM: begin
+        dram_command(CMD_RFM, b, int'(seen_row_cmd.row), 1'b0, ck);
+        check(cfg.rh_enable && rh_owed[b] && rh_owed_row[b] == int'(seen_row_cmd.row), $sformatf(
+              "RFM to bank %0d row %0h not owed", b, seen_row_cmd.row));
+        rh_owed[b] = 0;
+        rfms++;
       end
       ROW_PRE:  dram_command(CMD_PRE, b, 0, 1'b0, ck);
       ROW_PREA: dram_command(CMD_PREA, b, 0, 1'b0, ck);
@@ -774,6 +797,17 @@ module tb_pc;
     endcase
     check(!(pwr_pc_ctrl.hold && seen_row_cmd.cmd == ROW_ACT && cycle > hold_since + 2),
           "ACT while the PC is held");
+  endfunction
+
+  function automatic void rh_activate(input int b, input int row);
+    check(!rh_owed[b], $sformatf("ACT to bank %0d while its mitigation is owed", b));
+    if (!rh_count[b].exists(row)) rh_count[b][row] = 0;
+    rh_count[b][row]++;
+    if (rh_count[b][row] == int'(cfg.rh_threshold)) begin
+      rh_count[b][row] = 0;
+      rh_owed[b] = 1;
+      rh_owed_row[b] = row;
+    end
   endfunction
 
   // RMW read of the oldest write to the block that still owes one. A forwarded read carries no
@@ -1133,6 +1167,8 @@ module tb_pc;
       disable_events += int'(pc_events.policy_disable);
       scrub_read_events += int'(pc_events.scrub_read);
       scrub_wb_events += int'(pc_events.scrub_wb);
+      rfm_events += int'(pc_events.rfm);
+      rh_overflows += int'(pc_events.rh_overflow);
       refab_history = {refab_history[6:0], pc_refab_ready};
       mode_history = {mode_history[1:0], cfg_q.policy_mode};
       peer_refab_ready = refab_history[peer_delay];
@@ -1412,6 +1448,40 @@ module tb_pc;
     // traffic phase is paid after the drain.
     run_cycles(600);
     check(refab_seen >= 3, $sformatf("%0d all-bank refreshes", refab_seen));
+    peer_delay = 0;
+    finish_scenario();
+  endtask
+
+  // Two banks hammered at a threshold of four among random traffic, with refresh running. Each
+  // owed RFM must reach the DRAM before the next ACT to its bank, and the model predicts every one.
+  task automatic test_row_hammer(input bit all_bank);
+    cfg = default_cfg();
+    cfg.rh_enable = 1'b1;
+    cfg.rh_threshold = RH_COUNT_W'(4);
+    cfg.rh_window = '1;
+    cfg.ref_all_bank = all_bank;
+    cfg.timing.refi = all_bank ? 16'd1200 : 16'd1600;
+    peer_delay = all_bank ? 2 : 0;
+    start(all_bank ? "row_hammer_all_bank" : "row_hammer");
+    enable_refresh();
+    for (int round = 0; round < 160; round++) begin
+      void'(add_read(round % NUM_PORTS, 3, 10 + 2 * (round % 3), round % 32));
+      void'(add_read((round + 1) % NUM_PORTS, 9, 20 + round % 2, round % 32));
+      if (round % 5 == 0) void'(add_write(12, 30 + round % 4, round % 32, 1'b1));
+      if (round % 3 == 0) begin
+        void'(add_read((round + 2) % NUM_PORTS, $urandom_range(0, NUM_BANKS - 1),
+                       $urandom_range(0, 3), $urandom_range(0, 31)));
+      end
+      run_cycles(10);
+    end
+    drain(scenario);
+    run_cycles(300);
+    foreach (rh_owed[b]) check(!rh_owed[b], $sformatf("mitigation of bank %0d never sent", b));
+    check(rfms >= 16, $sformatf("only %0d RFMs in the run", rfms));
+    check(rfm_events == rfms, $sformatf("RFM events %0d for %0d RFMs", rfm_events, rfms));
+    check(rh_overflows == 0, "overflow event below the sizing limit");
+    check(act_events == acts, $sformatf("ACT events %0d for %0d activates", act_events, acts));
+    check(refreshes > 0, "no refresh during the run");
     peer_delay = 0;
     finish_scenario();
   endtask
@@ -1818,6 +1888,8 @@ module tb_pc;
     test_power();
     test_refresh_run();
     test_all_bank_refresh();
+    test_row_hammer(1'b0);
+    test_row_hammer(1'b1);
     test_random(0);
     test_random(1);
     test_random(2, 5);
