@@ -144,6 +144,7 @@ module sbm_regs
       T_XS: value = APB_DATA_W'(timing.xs);
       T_CKE: value = APB_DATA_W'(timing.cke);
       T_MRD: value = APB_DATA_W'(timing.mrd);
+      T_RFM: value = APB_DATA_W'(timing.rfm);
       default: value = '0;
     endcase
     return value;
@@ -177,6 +178,7 @@ module sbm_regs
       T_XS: result.xs = data[TLONG_W-1:0];
       T_CKE: result.cke = data[T_W-1:0];
       T_MRD: result.mrd = data[T_W-1:0];
+      T_RFM: result.rfm = data[TLONG_W-1:0];
       default: result = timing;
     endcase
     return result;

@@ -118,12 +118,12 @@ module tb_regs;
   endtask
 
   // EXPECTED RESET VALUES
-  localparam int NUM_TIMING_REGS = 23;
+  localparam int NUM_TIMING_REGS = 24;
   int unsigned timing_reset[NUM_TIMING_REGS] = '{
-      20, 20, 48, 68, 4, 6, 24, 2, 4, 4, 12, 8, 24, 24, 8, 20, 5616, 504, 230, 12, 520, 8, 12
+      20, 20, 48, 68, 4, 6, 24, 2, 4, 4, 12, 8, 24, 24, 8, 20, 5616, 504, 230, 12, 520, 8, 12, 230
   };
   int unsigned timing_width[NUM_TIMING_REGS] = '{
-      8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 16, 10, 10, 8, 10, 8, 8
+      8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 16, 10, 10, 8, 10, 8, 8, 10
   };
   logic [31:0] map_sel_reset[7] = '{
       32'h0807_0600, 32'h0302_0109, 32'h0B0A_0504, 32'h0F0E_0D0C, 32'h1312_1110, 32'h1716_1514,
@@ -260,7 +260,7 @@ module tb_regs;
           "cfg refresh reset");
     check(cfg.pd_enable && cfg.pd_idle_cycles == 256 && !cfg.sr_request, "cfg power reset");
     check(cfg.timing.rcd == 20 && cfg.timing.refi == 5616 && cfg.timing.xs == 520 &&
-          cfg.timing.mrd == 12, "cfg timing reset");
+          cfg.timing.mrd == 12 && cfg.timing.rfm == 230, "cfg timing reset");
     check(cfg.map.hash_en && cfg.map.hash_mask[0] == 15'h0 && cfg.map.hash_mask[1] == 15'h7FFF &&
           cfg.map.hash_mask[3] == 15'h0, "cfg hash reset");
     check(cfg.map.sel.pc == 0 && cfg.map.sel.bg[0] == 6 && cfg.map.sel.bg[1] == 7 &&
@@ -274,7 +274,7 @@ module tb_regs;
 
   task automatic test_unmapped();
     logic [11:0] unmapped[] = '{
-        12'h00C, 12'h02C, 12'h030, 12'h03C, 12'h09C, 12'h0BC, 12'h0DC, 12'h0F4, 12'h0FC,
+        12'h00C, 12'h02C, 12'h030, 12'h03C, 12'h0A0, 12'h0BC, 12'h0DC, 12'h0F4, 12'h0FC,
         12'h180, 12'h1FC, 12'h208, 12'h20C, 12'h230, 12'h23C, 12'h300, 12'h3FC,
         12'h480, 12'h4FC, 12'h580, 12'h600, 12'hFFC
     };
@@ -382,6 +382,7 @@ module tb_regs;
     end
     check(cfg.timing.rcd == 8'((0 * 37 + 11)) && cfg.timing.refi == (16'hFF00 | 16'(16 * 37 + 11)),
           "cfg timing after write");
+    check(cfg.timing.rfm == 10'((16'hFF00 | 16'(23 * 37 + 11)) & 16'h3FF), "cfg tRFM after write");
     for (int i = 0; i < NUM_TIMING_REGS; i++) wr(12'h040 + 12'(4 * i), timing_reset[i], 1'b0);
 
     // MAP_SEL
@@ -463,6 +464,7 @@ module tb_regs;
     // locked
     wr(12'h040, 32'h33, 1'b1);
     wr(12'h098, 32'h33, 1'b1);
+    wr(12'h09C, 32'h33, 1'b1);
     wr(12'h0C0, 32'h0802_0100, 1'b1);
     wr(12'h0E0, 32'h1, 1'b1);
     wr(12'h0F0, 32'h0, 1'b1);
@@ -471,6 +473,7 @@ module tb_regs;
     wr(12'h174, 32'h1, 1'b1);
     rd_check(12'h040, 32'd20);
     rd_check(12'h098, 32'd12);
+    rd_check(12'h09C, 32'd230);
     rd_check(12'h0E0, 32'h0);
     rd_check(12'h0F0, 32'h1);
     rd_check(12'h100, 32'h30);
