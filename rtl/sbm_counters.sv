@@ -47,6 +47,8 @@ module sbm_counters
   count_t [   NUM_PC-1:0]                scrub_q;
   count_t [   NUM_PC-1:0]                scrub_wb_q;
   count_t [   NUM_PC-1:0]                hold_pre_q;
+  count_t [   NUM_PC-1:0]                rfm_q;
+  count_t [   NUM_PC-1:0]                rh_overflow_q;
   count_t [   NUM_PC-1:0][NUM_BANKS-1:0] act_q;
   count_t [   NUM_PC-1:0][NUM_BANKS-1:0] hit_q;
 
@@ -105,6 +107,21 @@ module sbm_counters
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rfm_q[c]         <= '0;
+        rh_overflow_q[c] <= '0;
+      end else if (count_en) begin
+        if (cnt_clear) begin
+          rfm_q[c]         <= '0;
+          rh_overflow_q[c] <= '0;
+        end else begin
+          rfm_q[c]         <= rfm_q[c] + COUNTER_W'(events_q[c].rfm);
+          rh_overflow_q[c] <= rh_overflow_q[c] + COUNTER_W'(events_q[c].rh_overflow);
+        end
+      end
+    end
+
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -133,6 +150,7 @@ module sbm_counters
 
   // READ DECODE
   localparam int unsigned PC_STRIDE = 16;
+  localparam int unsigned RH_PC_STRIDE = 8;
   localparam int unsigned TABLE_SEL_LSB = 7;  // ACT and HIT tables are 128-byte aligned
 
   logic act_table;
@@ -186,6 +204,14 @@ module sbm_counters
         if (read_addr == REG_CNT_PC_BASE + APB_ADDR_W'(c * PC_STRIDE + 12)) begin
           read_hit  = 1'b1;
           read_data = hold_pre_q[c];
+        end
+        if (read_addr == REG_CNT_RH_BASE + APB_ADDR_W'(c * RH_PC_STRIDE)) begin
+          read_hit  = 1'b1;
+          read_data = rfm_q[c];
+        end
+        if (read_addr == REG_CNT_RH_BASE + APB_ADDR_W'(c * RH_PC_STRIDE + 4)) begin
+          read_hit  = 1'b1;
+          read_data = rh_overflow_q[c];
         end
       end
     end

@@ -21,7 +21,7 @@ module sbm_ecc_regs
     output logic [SCRUB_INTERVAL_W-1:0] scrub_interval,
     output logic [NUM_PC-1:0][3:0] ecc_ce_count,
     output logic [NUM_PC-1:0][3:0] ecc_ue_count,
-    output logic irq
+    output logic irq_request  // to the irq flop
 );
 
   typedef logic [APB_ADDR_W-3:0] word_addr_t;
@@ -158,13 +158,7 @@ module sbm_ecc_regs
   end
 
   // INTERRUPT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq <= 1'b0;
-    end else begin
-      irq <= (ce_q && ce_irq_en_q) || (ue_q && ue_irq_en_q);
-    end
-  end
+  assign irq_request = (ce_q && ce_irq_en_q) || (ue_q && ue_irq_en_q);
 
   // CHECK-BIT INJECTION
   logic                   inject_write;

@@ -236,6 +236,7 @@ module sbm_regs
   logic [NUM_PC-1:0][3:0] ecc_ce_count;
   logic [NUM_PC-1:0][3:0] ecc_ue_count;
   logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
+  logic ecc_irq_request;
   logic write;
 
   sbm_ecc_regs u_ecc_regs (
@@ -258,8 +259,43 @@ module sbm_regs
       .scrub_interval  (scrub_interval),
       .ecc_ce_count    (ecc_ce_count),
       .ecc_ue_count    (ecc_ue_count),
-      .irq             (irq)
+      .irq_request     (ecc_irq_request)
   );
+
+  // ROW-HAMMER REGISTERS
+  logic [APB_DATA_W-1:0] rh_data;
+  logic rh_hit;
+  logic rh_write_bad;
+  logic rh_enable;
+  logic [RH_COUNT_W-1:0] rh_threshold;
+  logic [RH_WINDOW_W-1:0] rh_window;
+  logic rh_irq_request;
+
+  sbm_rh_regs u_rh_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .word         (word),
+      .wdata        (wdata),
+      .write        (write),
+      .init_started (init_started),
+      .pc_events    (pc_events),
+      .read_hit     (rh_hit),
+      .write_bad    (rh_write_bad),
+      .read_data    (rh_data),
+      .rh_enable    (rh_enable),
+      .rh_threshold (rh_threshold),
+      .rh_window    (rh_window),
+      .irq_request  (rh_irq_request)
+  );
+
+  // INTERRUPT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= ecc_irq_request || rh_irq_request;
+    end
+  end
 
   sbm_counters u_counters (
       .clk         (clk),
@@ -321,6 +357,9 @@ module sbm_regs
       read_value = ecc_data;
       read_only  = ecc_read_only;
       value_bad  = ecc_write_bad;
+    end else if (rh_hit) begin
+      read_value = rh_data;
+      value_bad  = rh_write_bad;
     end else begin
       unique case (word)
         W_ID: begin
@@ -551,6 +590,9 @@ module sbm_regs
     regs_cfg.sr_request = sr_request_q;
     regs_cfg.ecc_enable = ecc_en;
     regs_cfg.scrub_interval = scrub_interval;
+    regs_cfg.rh_enable = rh_enable;
+    regs_cfg.rh_threshold = rh_threshold;
+    regs_cfg.rh_window = rh_window;
   end
 
   // ECC MODE BIT OF THE INIT TABLE

@@ -4,6 +4,7 @@ rtl/sbm_ram_1r1w.sv
 rtl/sbm_regfile_2w2r.sv
 rtl/sbm_counters.sv
 rtl/sbm_ecc_regs.sv
+rtl/sbm_rh_regs.sv
 rtl/sbm_regs.sv
 rtl/sbm_init_power.sv
 rtl/sbm_ecc_encode.sv

@@ -48,6 +48,7 @@ FILE_TESTS = {
     "rtl/sbm_dfi_mux.sv": "unit/init_power",
     "rtl/sbm_regs.sv": "unit/regs",
     "rtl/sbm_ecc_regs.sv": "unit/regs",
+    "rtl/sbm_rh_regs.sv": "unit/regs",
     "rtl/sbm_ecc_encode.sv": "unit/ecc",
     "rtl/sbm_ecc_decode.sv": "unit/ecc",
     "rtl/sbm_ecc_wrdata.sv": "unit/ecc_wrdata",

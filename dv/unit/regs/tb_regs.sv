@@ -160,6 +160,8 @@ module tb_regs;
   longint unsigned ref_busy[2];
   longint unsigned ref_scrub[2];
   longint unsigned ref_scrub_wb[2];
+  longint unsigned ref_rfm[2];
+  longint unsigned ref_rh_overflow[2];
 
   task automatic ref_clear();
     for (int c = 0; c < 2; c++) begin
@@ -168,6 +170,8 @@ module tb_regs;
       ref_busy[c] = 0;
       ref_scrub[c] = 0;
       ref_scrub_wb[c] = 0;
+      ref_rfm[c] = 0;
+      ref_rh_overflow[c] = 0;
       for (int b = 0; b < 16; b++) begin
         ref_act[c][b] = 0;
         ref_hit[c][b] = 0;
@@ -175,7 +179,10 @@ module tb_regs;
     end
   endtask
 
-  // Events change at the falling edge and are counted by the reference at the rising edge.
+  // Events change at the falling edge and are counted by the reference at the rising edge. The
+  // directed tests put one-cycle events in injected, which is taken at the next falling edge.
+  pc_event_t [1:0] injected = '0;
+
   always @(negedge clk) begin
     if (events_on) begin
       for (int c = 0; c < 2; c++) begin
@@ -186,9 +193,12 @@ module tb_regs;
         events[c].busy_phases <= 3'($urandom_range(0, 4));
         events[c].scrub_read <= 2'($urandom_range(0, 2));
         events[c].scrub_wb <= 2'($urandom_range(0, 2));
+        events[c].rfm <= ($urandom_range(0, 3) == 0);
+        events[c].rh_overflow <= ($urandom_range(0, 15) == 0);
       end
     end else begin
-      events <= '0;
+      events <= injected;
+      injected = '0;
     end
   end
 
@@ -202,6 +212,8 @@ module tb_regs;
         ref_busy[c] += 64'(events[c].busy_phases);
         ref_scrub[c] += 64'(events[c].scrub_read);
         ref_scrub_wb[c] += 64'(events[c].scrub_wb);
+        ref_rfm[c] += 64'(events[c].rfm);
+        ref_rh_overflow[c] += 64'(events[c].rh_overflow);
         for (int b = 0; b < 16; b++) begin
           ref_act[c][b] += 64'(events[c].act[b]);
           ref_hit[c][b] += 64'(events[c].hit[b]);
@@ -217,6 +229,8 @@ module tb_regs;
       rd_check(12'h218 + 12'(16 * c), 32'(ref_busy[c]));
       rd_check(12'h268 + 12'(16 * c), 32'(ref_scrub[c]));
       rd_check(12'h26C + 12'(16 * c), 32'(ref_scrub_wb[c]));
+      rd_check(12'h290 + 12'(8 * c), 32'(ref_rfm[c]));
+      rd_check(12'h294 + 12'(8 * c), 32'(ref_rh_overflow[c]));
       for (int b = 0; b < 16; b++) begin
         rd_check(12'h400 + 12'(64 * c + 4 * b), 32'(ref_act[c][b]));
         rd_check(12'h500 + 12'(64 * c + 4 * b), 32'(ref_hit[c][b]));
@@ -249,6 +263,7 @@ module tb_regs;
     end
     rd(12'h204, data, err);
     check(!err && data == 0, "CNT_CYCLE_HI not 0 after reset");
+    check_rh_reset();
 
     // configuration output against the same table
     check(cfg.policy_mode == POLICY_ADAPTIVE && cfg.bypass_limit == 8 && cfg.policy_hold == 16,
@@ -275,7 +290,8 @@ module tb_regs;
   task automatic test_unmapped();
     logic [11:0] unmapped[] = '{
         12'h00C, 12'h02C, 12'h030, 12'h03C, 12'h0A0, 12'h0BC, 12'h0DC, 12'h0F4, 12'h0FC,
-        12'h180, 12'h1FC, 12'h208, 12'h20C, 12'h230, 12'h23C, 12'h300, 12'h3FC,
+        12'h180, 12'h1FC, 12'h208, 12'h20C, 12'h230, 12'h23C, 12'h2A0, 12'h2AC, 12'h2FC,
+        12'h300, 12'h3FC,
         12'h480, 12'h4FC, 12'h580, 12'h600, 12'hFFC
     };
     logic [31:0] data;
@@ -301,6 +317,10 @@ module tb_regs;
     wr(12'h228, 32'h5, 1'b1);
     wr(12'h43C, 32'h5, 1'b1);
     wr(12'h57C, 32'h5, 1'b1);
+    for (int c = 0; c < 2; c++) begin
+      wr(12'h290 + 12'(8 * c), 32'h5, 1'b1);
+      wr(12'h294 + 12'(8 * c), 32'h5, 1'b1);
+    end
     rd_check(12'h000, 32'h5342_0100);
     rd_check(12'h008, 32'h0);
   endtask
@@ -757,6 +777,208 @@ module tb_regs;
     rd_check(12'h254, 32'h40);
   endtask
 
+  // ROW-HAMMER REGISTERS
+  localparam logic [11:0] ADDR_RH_CTRL = 12'h280;
+  localparam logic [11:0] ADDR_RH_THRESHOLD = 12'h284;
+  localparam logic [11:0] ADDR_RH_WINDOW = 12'h288;
+  localparam logic [11:0] ADDR_RH_STATUS = 12'h28C;
+  localparam logic [11:0] ADDR_CNT_RFM = 12'h290;  // stride 8 per PC
+  localparam logic [11:0] ADDR_CNT_RH_OVERFLOW = 12'h294;
+
+  task automatic check_rh_reset();
+    rd_check(ADDR_RH_CTRL, 32'h1);
+    rd_check(ADDR_RH_THRESHOLD, 32'd10500);
+    rd_check(ADDR_RH_WINDOW, 32'd8192);
+    rd_check(ADDR_RH_STATUS, 32'h0);
+    for (int c = 0; c < 2; c++) begin
+      rd_check(ADDR_CNT_RFM + 12'(8 * c), 32'h0);
+      rd_check(ADDR_CNT_RH_OVERFLOW + 12'(8 * c), 32'h0);
+    end
+    check(cfg.rh_enable && cfg.rh_threshold == 14'd10500 && cfg.rh_window == 16'd8192,
+          "cfg row-hammer reset");
+    check(cfg.timing.rfm == 10'd230, "cfg tRFM reset");
+    check(!irq, "irq high after reset");
+  endtask
+
+  // Presents one-cycle overflow and RFM events, then waits for the registers to show them
+  task automatic rh_events(input logic [1:0] overflow, input logic [1:0] rfm);
+    for (int c = 0; c < 2; c++) begin
+      injected[c].rh_overflow = overflow[c];
+      injected[c].rfm = rfm[c];
+    end
+    idle(4);
+  endtask
+
+  task automatic check_rh_counters(input int rfm0, input int rfm1, input int overflow0,
+                                   input int overflow1);
+    rd_check(ADDR_CNT_RFM, 32'(rfm0));
+    rd_check(ADDR_CNT_RFM + 12'd8, 32'(rfm1));
+    rd_check(ADDR_CNT_RH_OVERFLOW, 32'(overflow0));
+    rd_check(ADDR_CNT_RH_OVERFLOW + 12'd8, 32'(overflow1));
+  endtask
+
+  // Value rules before initialization
+  task automatic test_rh_values();
+    logic [31:0] bad_threshold[] = '{
+        32'd0, 32'd1, 32'd16384, 32'h0001_0002, 32'h8000_2904, 32'hFFFF_FFFF
+    };
+    logic [31:0] bad_window[] = '{32'd0, 32'd65536, 32'h0001_2000, 32'hFFFF_FFFF};
+
+    // RH_CTRL
+    wr(ADDR_RH_CTRL, 32'h0, 1'b0);
+    rd_check(ADDR_RH_CTRL, 32'h0);
+    check(!cfg.rh_enable, "cfg EN still set after clearing");
+    wr(ADDR_RH_CTRL, 32'hFFFF_FFFF, 1'b0);
+    rd_check(ADDR_RH_CTRL, 32'h11);
+    check(cfg.rh_enable, "cfg EN clear after setting");
+    wr(ADDR_RH_CTRL, 32'h1, 1'b0);
+    rd_check(ADDR_RH_CTRL, 32'h1);
+
+    // RH_THRESHOLD
+    foreach (bad_threshold[i]) wr(ADDR_RH_THRESHOLD, bad_threshold[i], 1'b1);
+    rd_check(ADDR_RH_THRESHOLD, 32'd10500);
+    check(cfg.rh_threshold == 14'd10500, "refused threshold reached cfg");
+    wr(ADDR_RH_THRESHOLD, 32'd2, 1'b0);
+    rd_check(ADDR_RH_THRESHOLD, 32'd2);
+    check(cfg.rh_threshold == 14'd2, "cfg threshold 2");
+    wr(ADDR_RH_THRESHOLD, 32'd16383, 1'b0);
+    rd_check(ADDR_RH_THRESHOLD, 32'd16383);
+    check(cfg.rh_threshold == 14'd16383, "cfg threshold 16383");
+    wr(ADDR_RH_THRESHOLD, 32'd10500, 1'b0);
+
+    // RH_WINDOW
+    foreach (bad_window[i]) wr(ADDR_RH_WINDOW, bad_window[i], 1'b1);
+    rd_check(ADDR_RH_WINDOW, 32'd8192);
+    check(cfg.rh_window == 16'd8192, "refused window reached cfg");
+    wr(ADDR_RH_WINDOW, 32'd1, 1'b0);
+    rd_check(ADDR_RH_WINDOW, 32'd1);
+    check(cfg.rh_window == 16'd1, "cfg window 1");
+    wr(ADDR_RH_WINDOW, 32'd65535, 1'b0);
+    rd_check(ADDR_RH_WINDOW, 32'd65535);
+    check(cfg.rh_window == 16'd65535, "cfg window 65535");
+    wr(ADDR_RH_WINDOW, 32'd8192, 1'b0);
+
+    // RH_STATUS takes any value
+    wr(ADDR_RH_STATUS, 32'hFFFF_FFFF, 1'b0);
+    rd_check(ADDR_RH_STATUS, 32'h0);
+  endtask
+
+  // Overflow status, interrupt and counters from injected events
+  task automatic test_rh_status();
+    ecc_event_t [1:0][ECC_EVENTS-1:0] pulse;
+
+    // the random events of the counter test leave overflow bits behind
+    wr(ADDR_RH_STATUS, 32'h3, 1'b0);
+    rd_check(ADDR_RH_STATUS, 32'h0);
+    wr(12'h004, 32'h4, 1'b0);
+    check_rh_counters(0, 0, 0, 0);
+
+    // an overflow sets the bit of its PC and counts, and raises no irq while disabled
+    rh_events(2'b10, 2'b00);
+    rd_check(ADDR_RH_STATUS, 32'h2);
+    check_rh_counters(0, 0, 0, 1);
+    check(!irq, "irq high with OVF_IRQ_EN clear");
+
+    // RFMs count and leave the status alone
+    rh_events(2'b00, 2'b01);
+    rh_events(2'b00, 2'b11);
+    check_rh_counters(2, 1, 0, 1);
+    rd_check(ADDR_RH_STATUS, 32'h2);
+
+    // irq follows the enable one cycle after it takes effect
+    wr(ADDR_RH_CTRL, 32'h11, 1'b0);
+    check(!irq, "irq high in the cycle the enable took effect");
+    @(negedge clk);
+    check(irq, "irq low a cycle after OVF_IRQ_EN was set with OVERFLOW[1] set");
+
+    // W1C: a 1 for the other PC changes nothing, a 1 for PC1 clears it
+    wr(ADDR_RH_STATUS, 32'h1, 1'b0);
+    rd_check(ADDR_RH_STATUS, 32'h2);
+    check(irq, "irq low with OVERFLOW[1] still set");
+    wr(ADDR_RH_STATUS, 32'h2, 1'b0);
+    check(irq, "irq fell in the cycle the clear took effect");
+    @(negedge clk);
+    check(!irq, "irq high a cycle after OVERFLOW was cleared");
+    rd_check(ADDR_RH_STATUS, 32'h0);
+
+    // both PCs at once
+    rh_events(2'b11, 2'b11);
+    rd_check(ADDR_RH_STATUS, 32'h3);
+    check(irq, "irq low with both overflow bits set and enabled");
+    check_rh_counters(3, 2, 1, 2);
+
+    // clearing the enable lowers irq and keeps the bits
+    wr(ADDR_RH_CTRL, 32'h1, 1'b0);
+    @(negedge clk);
+    check(!irq, "irq high with OVF_IRQ_EN clear");
+    rd_check(ADDR_RH_STATUS, 32'h3);
+    wr(ADDR_RH_CTRL, 32'h11, 1'b0);
+    idle(1);
+    check(irq, "irq low after OVF_IRQ_EN was set again");
+
+    // the ECC terms still drive irq alone
+    pulse = '0;
+    pulse[0][0] = ecc_error(1'b0, ECC_SRC_HOST, 2'd0, 8'h01, 4'h0, 15'h0, 5'd0);
+    ecc_pulse(pulse);
+    wr(12'h240, 32'h10, 1'b0);
+    wr(ADDR_RH_STATUS, 32'h3, 1'b0);
+    idle(1);
+    check(irq, "irq low with ECC_STATUS.CE set and enabled");
+    rd_check(ADDR_RH_STATUS, 32'h0);
+    wr(12'h244, 32'h7, 1'b0);
+    idle(1);
+    check(!irq, "irq high with every status bit clear");
+    wr(12'h240, 32'h0, 1'b0);
+
+    // CNT_CLEAR clears both counters, and a read right behind sees zero
+    wr(12'h004, 32'h4, 1'b0);
+    check_rh_counters(0, 0, 0, 0);
+
+    // EN goes into the lock test clear
+    wr(ADDR_RH_CTRL, 32'h0, 1'b0);
+    check(!cfg.rh_enable, "cfg EN still set");
+  endtask
+
+  // After initialization has started, EN, the threshold and the window are locked, and the
+  // interrupt enable, the status and the counters are not
+  task automatic test_rh_lock();
+    wr(ADDR_RH_CTRL, 32'h1, 1'b1);
+    wr(ADDR_RH_CTRL, 32'h11, 1'b1);
+    rd_check(ADDR_RH_CTRL, 32'h0);
+    check(!cfg.rh_enable, "locked EN changed cfg");
+    wr(ADDR_RH_CTRL, 32'h10, 1'b0);
+    rd_check(ADDR_RH_CTRL, 32'h10);
+    wr(ADDR_RH_CTRL, 32'h0, 1'b0);
+    rd_check(ADDR_RH_CTRL, 32'h0);
+
+    wr(ADDR_RH_THRESHOLD, 32'd2, 1'b1);
+    wr(ADDR_RH_THRESHOLD, 32'd16383, 1'b1);
+    wr(ADDR_RH_THRESHOLD, 32'd10500, 1'b1);
+    wr(ADDR_RH_THRESHOLD, 32'd0, 1'b1);
+    rd_check(ADDR_RH_THRESHOLD, 32'd10500);
+    wr(ADDR_RH_WINDOW, 32'd1, 1'b1);
+    wr(ADDR_RH_WINDOW, 32'd8192, 1'b1);
+    wr(ADDR_RH_WINDOW, 32'd0, 1'b1);
+    rd_check(ADDR_RH_WINDOW, 32'd8192);
+    check(cfg.rh_threshold == 14'd10500 && cfg.rh_window == 16'd8192,
+          "locked threshold or window changed cfg");
+
+    rh_events(2'b01, 2'b10);
+    rd_check(ADDR_RH_STATUS, 32'h1);
+    check_rh_counters(0, 1, 1, 0);
+    wr(ADDR_RH_STATUS, 32'h1, 1'b0);
+    rd_check(ADDR_RH_STATUS, 32'h0);
+  endtask
+
+  // Reset with INIT_STARTED still high: reset values, and EN locked at 1
+  task automatic test_rh_after_reset();
+    check_rh_reset();
+    wr(ADDR_RH_CTRL, 32'h0, 1'b1);
+    rd_check(ADDR_RH_CTRL, 32'h1);
+    wr(ADDR_RH_CTRL, 32'h11, 1'b0);
+    rd_check(ADDR_RH_CTRL, 32'h11);
+  endtask
+
   // RESET BEHAVIOUR
   initial begin
     int seed;
@@ -773,11 +995,15 @@ module tb_regs;
     test_unmapped();
     test_read_only();
     test_value_rules();
+    test_rh_values();
     test_ctrl_status();
     test_counters();
     test_ecc();
+    test_rh_status();
     test_init_lock();
+    test_rh_lock();
     test_ecc_lock();
+    test_rh_after_reset();
 
     idle(2);
     $display("regs: %0d checks, %0d errors", checks, errors);
