@@ -87,15 +87,18 @@ module sbm_init_power
   logic any_refresh_due;
   logic any_port_active;
   logic any_scrub_due;
+  logic any_rh_busy;
 
   always_comb begin
     all_empty = 1'b1;
     all_closed = 1'b1;
     any_refresh_due = 1'b0;
+    any_rh_busy = 1'b0;
     for (int c = 0; c < NUM_PC; c++) begin
       all_empty &= pc_pwr_status[c].empty;
       all_closed &= pc_pwr_status[c].closed;
       any_refresh_due |= pc_pwr_status[c].refresh_due;
+      any_rh_busy |= pc_pwr_status[c].rh_busy;
     end
   end
 
@@ -276,10 +279,13 @@ module sbm_init_power
       end
 
       // POWER-DOWN
+      // An owed mitigation is not activity, so the entry goes on closing and PDE waits for it.
       ST_PD_CLOSE: begin
         if (wake) begin
           state_d   = ST_RUN;
           pc_ctrl_d = pc_ctrl(1'b0, 1'b0, 1'b0);
+        end else if (any_rh_busy) begin
+          state_d = ST_PD_CLOSE;
         end else if ((wait_q == '0) && all_closed) begin
           state_d = ST_PD;
           cmd_d[0] = channel_cmd(ROW_PDE);
@@ -318,7 +324,9 @@ module sbm_init_power
       end
 
       ST_SR_CLOSE: begin
-        if ((wait_q == '0) && all_closed && all_empty) begin
+        if (any_rh_busy) begin
+          state_d = ST_SR_CLOSE;
+        end else if ((wait_q == '0) && all_closed && all_empty) begin
           state_d = ST_SR;
           cmd_d[0] = channel_cmd(ROW_SRE);
           cke_level_d = 1'b0;

@@ -19,13 +19,16 @@ module sbm_init_power_chk
 
   logic all_closed_empty;
   logic all_empty;
+  logic any_rh_busy;
 
   always_comb begin
     all_closed_empty = 1'b1;
     all_empty = 1'b1;
+    any_rh_busy = 1'b0;
     for (int c = 0; c < NUM_PC; c++) begin
       all_closed_empty &= pc_pwr_status[c].closed && pc_pwr_status[c].empty;
       all_empty &= pc_pwr_status[c].empty;
+      any_rh_busy |= pc_pwr_status[c].rh_busy;
     end
   end
 
@@ -54,6 +57,13 @@ module sbm_init_power_chk
   ))
   else $error("init_power: PDE or SRE with a bank open or work queued");
 
+  a_entry_without_mitigation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pwr_row_cmd[0].cmd inside {ROW_PDE, ROW_SRE}) |-> $past(
+      !any_rh_busy
+  ))
+  else $error("init_power: PDE or SRE with a mitigation owed or an ACT in the tracker pipeline");
+
   a_sr_holds_arbiters :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_sr_active |-> pwr_arb_hold)
   else $error("init_power: arbiters released in self-refresh");
@@ -70,8 +80,9 @@ module sbm_init_power_chk
       (pwr_arb_hold && pwr_pc_ctrl.close_all) |-> all_empty)
   else $error("init_power: work queued while closing for self-refresh");
 
-  // The close waits at most for read data, a write recovery and a precharge, or for a refresh in
-  // progress, which is a few hundred cycles at most with the widest timing registers.
+  // The close waits at most for read data, a write recovery and a precharge, for a refresh in
+  // progress, or for the RFMs still owed, which is a few hundred cycles at most with the widest
+  // timing registers.
   localparam int unsigned CLOSE_COUNT_W = 11;
   localparam logic [CLOSE_COUNT_W-1:0] SR_CLOSE_LIMIT = 11'd1024;
 

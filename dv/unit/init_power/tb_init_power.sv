@@ -135,6 +135,7 @@ module tb_init_power;
   int close_delay[NUM_PC];
   bit refresh_due[NUM_PC];
   int refresh_left[NUM_PC];  // cycles of a refresh still in progress, queues stay empty
+  bit rh_busy[NUM_PC];  // mitigation owed or an ACT in the tracker pipeline
   bit port_work = 1'b0;
   bit granted[NUM_PC];
   int held_inserts = 0;  // requests counted while the arbiters were held
@@ -144,6 +145,7 @@ module tb_init_power;
       pc_pwr_status[c].empty = (queued[c] == 0);
       pc_pwr_status[c].closed = !pages_open[c] && (refresh_left[c] == 0);
       pc_pwr_status[c].refresh_due = refresh_due[c];
+      pc_pwr_status[c].rh_busy = rh_busy[c];
     end
   end
 
@@ -369,6 +371,7 @@ module tb_init_power;
       close_delay[c] = 0;
       refresh_due[c] = 1'b0;
       refresh_left[c] = 0;
+      rh_busy[c] = 1'b0;
     end
     seen.delete();
     cke_rise_ck = -1;
@@ -893,6 +896,94 @@ module tb_init_power;
     idle(10);
   endtask
 
+  // ROW-HAMMER HOLD-OFF
+  // PDE and SRE wait while a pseudo-channel reports rh_busy. The mitigation is not activity, so an
+  // entry under way keeps its hold and simply waits, and the command follows once rh_busy falls.
+  int rh_clear_cycle;
+
+  task automatic hold_rh_busy(input int pc, input int cycles, input bit self_refresh);
+    int entries;
+    rh_busy[pc] = 1'b1;
+    repeat (cycles) begin
+      @(negedge clk);
+      entries = self_refresh ? sre_count : pde_count;
+      check(entries == 0, $sformatf("%s while PC%0d reports rh_busy",
+                                    self_refresh ? "SRE" : "PDE", pc));
+    end
+    rh_busy[pc] = 1'b0;
+    rh_clear_cycle = cycle;
+  endtask
+
+  task automatic test_pd_held_by_rh_busy(input bit during_entry);
+    int pc;
+    int waited;
+
+    pc = $urandom_range(0, NUM_PC - 1);
+    cfg.pd_enable = 1'b1;
+    cfg.pd_idle_cycles = 16'd6;
+    for (int c = 0; c < NUM_PC; c++) pages_open[c] = 1'b1;
+    pde_count = 0;
+    pdx_count = 0;
+    port_active = 4'b0010;
+    idle(1);
+    port_active = '0;
+
+    if (during_entry) begin
+      waited = 0;
+      while (!pwr_pc_ctrl.hold && waited < 100) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(pwr_pc_ctrl.hold && pwr_pc_ctrl.close_all, "no power-down entry before rh_busy");
+      idle($urandom_range(0, 8));
+      fork
+        hold_rh_busy(pc, $urandom_range(30, 90), 1'b0);
+        while (rh_busy[pc]) begin
+          check(pwr_pc_ctrl.hold && pwr_pc_ctrl.close_all,
+                "power-down entry abandoned while rh_busy was high");
+          @(negedge clk);
+        end
+      join
+    end else begin
+      hold_rh_busy(pc, $urandom_range(60, 120), 1'b0);
+    end
+
+    wait_pd_entry(100);
+    check(last_pde_ck / 4 > rh_clear_cycle, $sformatf(
+          "PDE in cycle %0d, rh_busy low from cycle %0d", last_pde_ck / 4, rh_clear_cycle));
+    check(!pages_open[0] && !pages_open[1], "PDE with pages open");
+    idle(1);
+    check(pd_active && !dfi_cke, "not in power-down after PDE");
+    leave_power_down();
+  endtask
+
+  task automatic test_sr_held_by_rh_busy();
+    int pc;
+
+    pc = $urandom_range(0, NUM_PC - 1);
+    sre_count = 0;
+    srx_count = 0;
+    for (int c = 0; c < NUM_PC; c++) begin
+      queued[c] = $urandom_range(0, 10);
+      pages_open[c] = 1'b1;
+    end
+    cfg.sr_request = 1'b1;
+    idle($urandom_range(0, 20));
+    hold_rh_busy(pc, $urandom_range(80, 150), 1'b1);
+    check(pwr_arb_hold, "arbiters released while self-refresh entry waits");
+
+    wait_for("SRE after rh_busy fell", 100, WATCH_SR_ACTIVE);
+    idle(1);
+    check(sre_count == 1 && last_sre_ck / 4 > rh_clear_cycle, $sformatf(
+          "SRE in cycle %0d, rh_busy low from cycle %0d", last_sre_ck / 4, rh_clear_cycle));
+    check(queued[0] == 0 && queued[1] == 0 && !pages_open[0] && !pages_open[1],
+          "SRE with work queued or pages open");
+    cfg.sr_request = 1'b0;
+    wait_for("release after self-refresh", 400, WATCH_RELEASE);
+    idle(10);
+    check(srx_count == 1 && !pwr_arb_hold && !sr_active, "self-refresh did not end");
+  endtask
+
   // TESTS
   localparam int EXIT_CKE[8] = '{1, 3, 4, 5, 8, 9, 12, 60};
 
@@ -924,6 +1015,9 @@ module tb_init_power;
     test_pd_refresh_not_activity();
     test_pd_idle_count();
     test_pd_blocked_by_sr();
+    test_pd_held_by_rh_busy(1'b0);
+    test_pd_held_by_rh_busy(1'b1);
+    test_sr_held_by_rh_busy();
 
     // self-refresh, and a request cleared during the drain
     test_self_refresh(1'b0);
