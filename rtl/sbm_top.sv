@@ -420,6 +420,7 @@ module sbm_top
         .clk                (clk),
         .rst_n              (rst_sync_n),
         .cfg                (cfg),
+        .init_start         (dfi_init_start),
         .rd_insert          (rd_insert[c]),
         .wr_insert          (wr_insert[c]),
         .rd_pend_tag        (rd_pend_tag),
