@@ -1,0 +1,4 @@
+rtl/sbm_pkg.sv
+rtl/sbm_rh_tracker.sv
+dv/unit/rh_tracker/rh_tracker_bench.sv
+dv/unit/rh_tracker/tb_rh_tracker.sv
