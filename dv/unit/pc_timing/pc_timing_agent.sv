@@ -119,7 +119,7 @@ module pc_timing_agent
   endfunction
 
   function automatic bit drained();
-    return pending.size() == 0 && reads_in == reads_out && writes_in == writes_out;
+    return pending.size() == 0 && reads_in == reads_out && writes_in == writes_out && !rh_owes();
   endfunction
 
   // COMMANDS AGAINST THE RULES
@@ -127,6 +127,8 @@ module pc_timing_agent
                               input longint ck);
     string  why;
     longint first;
+    rh_check_quiet(kind, bank, ck);
+    if (kind == CMD_ACT) rh_check_act(bank, row, ck);
     first = -1;
     if (measure && kind != CMD_PREA && kind != CMD_REFAB) begin
       first = model.earliest(kind, bank, last_ck[bank] + 1);
@@ -146,7 +148,10 @@ module pc_timing_agent
     longint base;
     base = 4 * cycle;
     for (int phase = 0; phase < NUM_PHASES; phase++) begin
-      if (pc_row_cmd.cmd != ROW_NOP && phase == 2 * PC_ID) begin
+      if (pc_row_cmd.cmd == ROW_RFM && phase == 2 * PC_ID) begin
+        rh_check_quiet(CMD_REFPB, int'(pc_row_cmd.bank), base + longint'(phase));
+        rh_take_rfm(int'(pc_row_cmd.bank), int'(pc_row_cmd.row), base + longint'(phase));
+      end else if (pc_row_cmd.cmd != ROW_NOP && phase == 2 * PC_ID) begin
         cmd_kind_e kind;
         case (pc_row_cmd.cmd)
           ROW_ACT:   kind = CMD_ACT;
@@ -178,6 +183,189 @@ module pc_timing_agent
       end
     end
   endtask
+
+  // ROW-HAMMER CHECKS
+  // A reference tracker replays the ACTs seen here in their order. An ACT counts in the window of
+  // the cycle its search ran in, which is the command delay before it shows here, so the windows
+  // are rolled over by that cycle and not by the cycle of the ACT.
+  bit rh_valid[NUM_BANKS][RH_ENTRIES];
+  int rh_row[NUM_BANKS][RH_ENTRIES];
+  int rh_count[NUM_BANKS][RH_ENTRIES];
+  int rh_spill[NUM_BANKS];
+  bit rh_owed[NUM_BANKS];
+  int rh_owed_row[NUM_BANKS];
+  longint rh_start;  // agent cycle of the first init_start, or -1
+  longint rh_window_index;
+  longint rh_window_end;  // last cycle of the current window, counted from init_start
+  longint rfm_end[NUM_BANKS];  // first CK after the bank's tRFM
+  int rfms;
+  int rh_mitigations;
+  int rh_overflows;
+  int rfm_events;
+  int overflow_events;
+
+  function automatic int command_delay();
+    int shorter;
+    shorter = (cfg.timing.wl < cfg.timing.rl) ? int'(cfg.timing.wl) : int'(cfg.timing.rl);
+    return (shorter >= 8) ? 2 : (shorter >= 4) ? 3 : 4;
+  endfunction
+
+  function automatic longint rh_end_of_window(input longint k);
+    return (k * longint'(cfg.rh_window) * longint'(cfg.timing.refi) + 3) / 4 - 1;
+  endfunction
+
+  function automatic void rh_clear_tables();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rh_spill[b] = 0;
+      for (int e = 0; e < RH_ENTRIES; e++) rh_valid[b][e] = 0;
+    end
+  endfunction
+
+  function automatic void rh_reset();
+    rh_clear_tables();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rh_owed[b] = 0;
+      rfm_end[b] = NEVER;
+    end
+    rh_start = -1;
+    rh_window_index = 1;
+    rh_window_end = 0;
+    rfms = 0;
+    rh_mitigations = 0;
+    rh_overflows = 0;
+    rfm_events = 0;
+    overflow_events = 0;
+  endfunction
+
+  function automatic void rh_note_start(input bit init_start);
+    if (rh_start < 0 && init_start) begin
+      rh_start = cycle;
+      rh_window_index = 1;
+      rh_window_end = rh_end_of_window(1);
+    end
+  endfunction
+
+  // Space-saving update of one ACT, a mitigation owed when its row reaches T
+  function automatic void rh_count_act(input int bank, input int row, input longint search);
+    int hit;
+    int free;
+    int at_spill;
+    int entry;
+    int threshold;
+    if (!cfg.rh_enable) return;
+    if (rh_start < 0) begin
+      fail($sformatf("ACT to bank %0d before init_start", bank));
+      return;
+    end
+    while (search - rh_start > rh_window_end - 3) begin
+      rh_clear_tables();
+      rh_window_index++;
+      rh_window_end = rh_end_of_window(rh_window_index);
+    end
+
+    threshold = int'(cfg.rh_threshold);
+    hit = -1;
+    free = -1;
+    at_spill = -1;
+    for (int e = RH_ENTRIES - 1; e >= 0; e--) begin
+      if (!rh_valid[bank][e]) free = e;
+      else if (rh_row[bank][e] == row) hit = e;
+      else if (rh_count[bank][e] == rh_spill[bank]) at_spill = e;
+    end
+    entry = (hit >= 0) ? hit : (free >= 0) ? free : at_spill;
+    if (entry < 0) begin
+      rh_spill[bank]++;
+      if (rh_spill[bank] == threshold - 1) rh_overflows++;
+      return;
+    end
+    if (hit >= 0) begin
+      rh_count[bank][entry]++;
+    end else begin
+      rh_valid[bank][entry] = 1;
+      rh_row[bank][entry] = row;
+      rh_count[bank][entry] = rh_spill[bank] + 1;
+    end
+    if (rh_count[bank][entry] == threshold) begin
+      rh_owed[bank] = 1;
+      rh_owed_row[bank] = row;
+      rh_count[bank][entry] = rh_spill[bank];
+      rh_mitigations++;
+    end
+  endfunction
+
+  // No command reaches a bank in the tRFM after its RFM
+  function automatic void rh_check_quiet(input cmd_kind_e kind, input int bank, input longint ck);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (kind == CMD_PREA || kind == CMD_REFAB || b == bank) begin
+        checks++;
+        if (ck < rfm_end[b])
+          fail($sformatf("%s to bank %0d at CK %0d, inside the tRFM of its RFM (until CK %0d)",
+                         cmd_name(kind), b, ck, rfm_end[b]));
+      end
+    end
+  endfunction
+
+  function automatic void rh_check_act(input int bank, input int row, input longint ck);
+    checks++;
+    if (rh_owed[bank])
+      fail($sformatf("ACT to bank %0d at CK %0d, which owes a mitigation of row %0d", bank, ck,
+                     rh_owed_row[bank]));
+    rh_count_act(bank, row, cycle - longint'(command_delay()));
+  endfunction
+
+  // RFM: owed, to an idle bank, tRC after its ACT, and an activate for tRRD and tFAW
+  function automatic void rh_take_rfm(input int bank, input int row, input longint ck);
+    string why;
+    why = "";
+    if (!rh_owed[bank]) why = "no mitigation owed";
+    else if (rh_owed_row[bank] != row) why = $sformatf("row %0d owed", rh_owed_row[bank]);
+    if (model.open[bank]) why = {why, (why == "") ? "" : ", ", "bank open"};
+    if (ck < model.closed_ck[bank] + model.rp) why = {why, (why == "") ? "" : ", ", "tRP"};
+    if (ck < model.refresh_end[bank] || ck < model.refab_end)
+      why = {why, (why == "") ? "" : ", ", "bank refreshing"};
+    if (ck < model.act_ck[bank] + model.rc) why = {why, (why == "") ? "" : ", ", "tRC"};
+    for (int other = 0; other < NUM_BANKS; other++) begin
+      if (other == bank) continue;
+      if (other / BANKS_PER_BG == bank / BANKS_PER_BG) begin
+        if (ck < model.activate_ck[other] + model.rrd_l) why = {why, (why == "") ? "" : ", ", "tRRD_L"};
+      end else begin
+        if (ck < model.activate_ck[other] + model.rrd_s) why = {why, (why == "") ? "" : ", ", "tRRD_S"};
+      end
+    end
+    if (model.activates.size() == 4 && ck < model.activates[0] + model.faw)
+      why = {why, (why == "") ? "" : ", ", "tFAW"};
+    checks++;
+    if (why != "") fail($sformatf("RFM bank %0d row %0d at CK %0d: %s", bank, row, ck, why));
+
+    rfms++;
+    rh_owed[bank] = 0;
+    rfm_end[bank] = ck + longint'(cfg.timing.rfm);
+    if (rfm_end[bank] > model.refresh_end[bank]) model.refresh_end[bank] = rfm_end[bank];
+    model.activate_ck[bank] = ck;
+    model.activates.push_back(ck);
+    if (model.activates.size() > 4) void'(model.activates.pop_front());
+    last_ck[bank] = ck;
+  endfunction
+
+  function automatic void rh_count_events();
+    if (pc_events.rfm) rfm_events++;
+    if (pc_events.rh_overflow) overflow_events++;
+  endfunction
+
+  function automatic bit rh_owes();
+    for (int b = 0; b < NUM_BANKS; b++) if (rh_owed[b]) return 1;
+    return 0;
+  endfunction
+
+  // Once drained, every owed mitigation has had its RFM and the events match the model
+  function automatic void rh_settled();
+    checks += 3;
+    if (rh_owes()) fail("mitigations still owed after the traffic drained");
+    if (rfm_events != rfms)
+      fail($sformatf("%0d RFM events for %0d RFMs on the interface", rfm_events, rfms));
+    if (overflow_events != rh_overflows)
+      fail($sformatf("%0d overflow events, model %0d", overflow_events, rh_overflows));
+  endfunction
 
   // CREDITS AND INSERTS
   task automatic drive_inputs();
@@ -272,6 +460,7 @@ module pc_timing_agent
     reads_out = 0;
     writes_in = 0;
     writes_out = 0;
+    rh_reset();
   endtask
 
   initial begin
@@ -295,6 +484,7 @@ module pc_timing_agent
         continue;
       end
       cycle++;
+      rh_count_events();
       watch_commands();
       drive_inputs();
     end
