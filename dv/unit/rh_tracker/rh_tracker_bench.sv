@@ -276,6 +276,7 @@ module rh_tracker_bench
   function automatic void check_outputs();
     bank_mask_t want_owed;
     bank_mask_t want_block;
+    bit want_busy;
     string where;
     want_owed = model_owed_mask();
     want_block = model_block_mask();
@@ -290,7 +291,9 @@ module rh_tracker_bench
     check(owed == want_owed, $sformatf("rh_owed %h, model %h (%s)", owed, want_owed, where));
     check(act_block == want_block, $sformatf("rh_act_block %h, model %h (%s)", act_block, want_block,
                                              where));
-    check(busy == (want_block != '0), $sformatf("rh_busy %0b, model %0b", busy, want_block != '0));
+    // An ACT keeps the tracker busy from the cycle it is in the issue register.
+    want_busy = want_block != '0 || (rst_n && cfg.rh_enable && row_issue.cmd == ROW_ACT);
+    check(busy == want_busy, $sformatf("rh_busy %0b, model %0b", busy, want_busy));
     check(overflow_event == (rst_n && model_overflow), $sformatf(
           "rh_overflow_event %0b, model %0b (%s)", overflow_event, rst_n && model_overflow, where));
     check(rfm_req.valid == (rst_n && model_req.valid), $sformatf(
@@ -467,7 +470,7 @@ module rh_tracker_bench
     cycle++;
     if (busy || model_block_mask() != '0) resets_busy++;
     rst_n = 1'b0;
-    row_issue = row_search;
+    row_issue = '0;  // the issue register is reset with the tracker
     init_start = 1'b0;
     model_reset();
     #1;
