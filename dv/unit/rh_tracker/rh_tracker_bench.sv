@@ -206,8 +206,8 @@ module rh_tracker_bench
   endfunction
 
   // End of one cycle, in the order of the flops: RFM retires its bank, the ACT in the last stage
-  // updates its table, the window clear wipes that update, and the request takes the lowest owed
-  // bank when it holds none.
+  // updates its table, the window clear wipes that update, and the request takes the lowest bank
+  // owed after this edge when it holds none.
   function automatic void model_clock();
     bit retire;
     bit overflow;
@@ -228,7 +228,6 @@ module rh_tracker_bench
                                                   row_issue.bank));
       model_owed[row_issue.bank] = 0;
     end
-    candidates = model_owed_mask();
 
     overflow = 0;
     if (stage2.valid) begin
@@ -248,6 +247,9 @@ module rh_tracker_bench
       window_end = end_of_window(window_index);
     end
 
+    // A mitigation owed at this edge can be requested at once, because mitigation work must be
+    // seen by the search four cycles after its ACT was chosen.
+    candidates = model_owed_mask();
     if (!model_req.valid || retire) begin
       model_req = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -541,6 +543,7 @@ module rh_tracker_bench
     big_pool = (4 * ENTRIES > POOL_MAX) ? POOL_MAX : 4 * ENTRIES;
 
     // Disabled: nothing counted, blocked or asked for
+    reset(2);
     cfg.rh_enable = 1'b0;
     cfg.rh_threshold = 14'd2;
     cfg.rh_window = 16'd1;
@@ -548,15 +551,36 @@ module rh_tracker_bench
     bank_count = 2;
     new_pool(2);
     act_pct = 100;
-    reset(2);
     release_reset(0, 30);
     run(3000);
+
+    // Many-sided hammering of two banks with three times as many rows as entries, to overflow
+    reset(1);
+    cfg.rh_enable = 1'b1;
+    cfg.rh_threshold = 14'd3;
+    cfg.rh_window = 16'd16;
+    cfg.timing.refi = 16'd1024;
+    bank_count = 2;
+    new_pool((3 * ENTRIES > POOL_MAX) ? POOL_MAX : 3 * ENTRIES);
+    pick_mode = PICK_ROUND;
+    act_pct = 100;
+    other_pct = 10;
+    rfm_delay_max = 2;
+    edge_burst = 0;
+    begin
+      int overflows_before;
+      overflows_before = overflows;
+      release_reset(0, 10);
+      run(3000);
+      check(overflows - overflows_before == 2, $sformatf(
+            "%0d overflows in many-sided hammering of two banks", overflows - overflows_before));
+    end
 
     // Random settings, each segment starting with a reset in mid-stream and some with a second
     for (int segment = 0; segment < segments; segment++) begin
       int length;
-      random_settings();
       reset($urandom_range(0, 3));
+      random_settings();
       release_reset(($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 12), $urandom_range(1, 40));
       length = $urandom_range(2000, 8000);
       if ($urandom_range(0, 3) == 0) begin
@@ -572,6 +596,7 @@ module rh_tracker_bench
     end
 
     // Threshold near the top of its range, one hot row per bank, in one long window
+    reset(1);
     cfg.rh_enable = 1'b1;
     cfg.rh_threshold = RH_COUNT_W'(ENTRIES < 8 ? 16383 : $urandom_range(12000, 16383));
     cfg.rh_window = 16'hFFFF;
@@ -586,13 +611,15 @@ module rh_tracker_bench
     begin
       int mitigations_before;
       mitigations_before = mitigations;
-      reset(1);
       release_reset(0, 10);
       run(4 * threshold() + 400);
       check(mitigations - mitigations_before == 4, $sformatf(
             "%0d mitigations at T = %0d, model expects one per bank", mitigations - mitigations_before,
             threshold()));
     end
+
+    // Parked in reset while the other bench runs on
+    reset(1);
   endtask
 
   // Scenarios that the random segments must have reached
