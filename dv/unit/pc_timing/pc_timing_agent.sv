@@ -186,8 +186,9 @@ module pc_timing_agent
 
   // ROW-HAMMER CHECKS
   // A reference tracker replays the ACTs seen here in their order. An ACT counts in the window of
-  // the cycle its search ran in, which is the command delay before it shows here, so the windows
-  // are rolled over by that cycle and not by the cycle of the ACT.
+  // the cycle its search ran in, so the windows are rolled over by that cycle. The DFI command
+  // register lies outside the pseudo-channel, so an ACT shows here one cycle before the DFI, D - 1
+  // cycles after its search.
   bit rh_valid[NUM_BANKS][RH_ENTRIES];
   int rh_row[NUM_BANKS][RH_ENTRIES];
   int rh_count[NUM_BANKS][RH_ENTRIES];
@@ -310,7 +311,7 @@ module pc_timing_agent
     if (rh_owed[bank])
       fail($sformatf("ACT to bank %0d at CK %0d, which owes a mitigation of row %0d", bank, ck,
                      rh_owed_row[bank]));
-    rh_count_act(bank, row, cycle - longint'(command_delay()));
+    rh_count_act(bank, row, cycle - longint'(command_delay()) + 1);
   endfunction
 
   // RFM: owed, to an idle bank, tRC after its ACT, and an activate for tRRD and tFAW
