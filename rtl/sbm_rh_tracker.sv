@@ -6,14 +6,14 @@ module sbm_rh_tracker
 ) (
     input  logic       clk,
     input  logic       rst_n,
-    input  cfg_t       cfg,                // rh_enable, rh_threshold, rh_window, timing.refi
-    input  logic       init_start,         // the window runs from the first high cycle
-    input  row_cmd_t   sched_row_issue,    // ACT is counted, RFM retires the request
+    input  cfg_t       cfg,               // rh_enable, rh_threshold, rh_window, timing.refi
+    input  logic       init_start,        // the window runs from the first high cycle
+    input  row_cmd_t   sched_row_issue,   // ACT is counted, RFM retires the request
     output rfm_req_t   rh_rfm_req,
-    output bank_mask_t rh_owed,            // handled like an urgent refresh
-    output bank_mask_t rh_act_block,       // owed, or an ACT to the bank in the pipeline
+    output bank_mask_t rh_owed,           // handled like an urgent refresh
+    output bank_mask_t rh_act_block,      // owed, or an ACT to the bank in the pipeline
     output logic       rh_busy,
-    output logic       rh_overflow_event   // a spillover count reached the threshold less one
+    output logic       rh_overflow_event  // a spillover count reached the threshold less one
 );
 
   localparam int unsigned CK_PER_CYCLE = 4;
@@ -23,9 +23,9 @@ module sbm_rh_tracker
 
   // Compare results of one bank's table, registered for the pick
   typedef struct packed {
-    entry_mask_t match;     // valid entry holding the row
+    entry_mask_t match;        // valid entry holding the row
     entry_mask_t free;
-    entry_mask_t at_spill;  // valid entry whose count equals the spillover count
+    entry_mask_t at_spill;     // valid entry whose count equals the spillover count
     count_t      match_count;
     count_t      spill;
   } lookup_t;
@@ -98,8 +98,8 @@ module sbm_rh_tracker
       window_clear_q <= 1'b0;
     end else if (window_running) begin
       window_armed_q <= 1'b1;
-      refi_left_q    <= refi_left_next;
-      window_left_q  <= window_left_next;
+      refi_left_q <= refi_left_next;
+      window_left_q <= window_left_next;
       window_clear_q <= refi_left_next <= TREFI_W'(CK_PER_CYCLE)
                         && window_left_next == RH_WINDOW_W'(1);
     end
@@ -128,23 +128,23 @@ module sbm_rh_tracker
   end
 
   // TABLES
-  logic        [NUM_BANKS-1:0][ENTRIES-1:0]                  table_valid_q;
-  row_t        [NUM_BANKS-1:0][ENTRIES-1:0]                  table_row_q;
-  count_t      [NUM_BANKS-1:0][ENTRIES-1:0]                  table_count_q;
-  count_t      [NUM_BANKS-1:0]                               spill_q;
+  logic        [NUM_BANKS-1:0][ENTRIES-1:0] table_valid_q;
+  row_t        [NUM_BANKS-1:0][ENTRIES-1:0] table_row_q;
+  count_t      [NUM_BANKS-1:0][ENTRIES-1:0] table_count_q;
+  count_t      [NUM_BANKS-1:0]              spill_q;
 
   // STAGE 2: TABLE LOOKUP
   // The bank mask selects one table, and every entry is compared with the row at once. An ACT
   // that meets the window clear here sees an empty table, because the clear lands before its pick.
-  entry_mask_t                                               valid_sel;
-  row_t        [  ENTRIES-1:0]                               row_sel;
-  count_t      [  ENTRIES-1:0]                               count_sel;
-  count_t                                                    spill_sel;
-  lookup_t                                                   lookup;
-  lookup_t                                                   lookup_s2;
-  logic                                                      act_valid_s2;
-  bank_mask_t                                                act_bank_mask_s2;
-  row_t                                                      act_row_s2;
+  entry_mask_t                              valid_sel;
+  row_t        [  ENTRIES-1:0]              row_sel;
+  count_t      [  ENTRIES-1:0]              count_sel;
+  count_t                                   spill_sel;
+  lookup_t                                  lookup;
+  lookup_t                                  lookup_s2;
+  logic                                     act_valid_s2;
+  bank_mask_t                               act_bank_mask_s2;
+  row_t                                     act_row_s2;
 
   always_comb begin
     valid_sel = '0;
@@ -153,7 +153,7 @@ module sbm_rh_tracker
     spill_sel = '0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       valid_sel |= table_valid_q[b] & {ENTRIES{act_bank_mask_s1[b]}};
-      row_sel   |= table_row_q[b] & {(ENTRIES * ROW_W) {act_bank_mask_s1[b]}};
+      row_sel |= table_row_q[b] & {(ENTRIES * ROW_W) {act_bank_mask_s1[b]}};
       count_sel |= table_count_q[b] & {(ENTRIES * RH_COUNT_W) {act_bank_mask_s1[b]}};
       spill_sel |= spill_q[b] & {RH_COUNT_W{act_bank_mask_s1[b]}};
     end
@@ -225,13 +225,13 @@ module sbm_rh_tracker
   // The limit is compared before the increment, off the adder's path.
   assign at_limit    = hit ? lookup_s2.match_count == threshold_less_one
                            : lookup_s2.spill == threshold_less_one;
-  assign count_next  = (hit ? lookup_s2.match_count : lookup_s2.spill) + count_t'(1);
+  assign count_next = (hit ? lookup_s2.match_count : lookup_s2.spill) + count_t'(1);
   assign count_write = at_limit ? lookup_s2.spill : count_next;
 
   assign entry_write = act_valid_s2 && tracked;
-  assign mitigate    = entry_write && at_limit;
-  assign spill_up    = act_valid_s2 && !tracked;
-  assign overflow    = spill_up && lookup_s2.spill == threshold_less_two;
+  assign mitigate = entry_write && at_limit;
+  assign spill_up = act_valid_s2 && !tracked;
+  assign overflow = spill_up && lookup_s2.spill == threshold_less_two;
 
   // TABLE UPDATE
   // The window clear wins over a write in the same cycle, and the write's mitigation stays owed.
@@ -278,11 +278,11 @@ module sbm_rh_tracker
 
   // OWED MITIGATIONS
   // No ACT reaches an owed bank, so a bank is never set and retired in the same cycle.
-  logic       rfm_issue;
-  bank_mask_t rfm_mask;
-  bank_mask_t owed_set;
-  bank_mask_t owed_q;
-  bank_mask_t owed_next;
+  logic                       rfm_issue;
+  bank_mask_t                 rfm_mask;
+  bank_mask_t                 owed_set;
+  bank_mask_t                 owed_q;
+  bank_mask_t                 owed_next;
   row_t       [NUM_BANKS-1:0] owed_row_q;
 
   assign rfm_issue = sched_row_issue.cmd == ROW_RFM;
@@ -345,9 +345,9 @@ module sbm_rh_tracker
   end
 
   // OUTPUTS
-  assign rh_rfm_req        = cfg.rh_enable ? rfm_req_q : '0;
-  assign rh_owed           = cfg.rh_enable ? owed_q : '0;
-  assign rh_act_block      = cfg.rh_enable ? owed_q | act_bank_mask_s1 | act_bank_mask_s2 : '0;
+  assign rh_rfm_req = cfg.rh_enable ? rfm_req_q : '0;
+  assign rh_owed = cfg.rh_enable ? owed_q : '0;
+  assign rh_act_block = cfg.rh_enable ? owed_q | act_bank_mask_s1 | act_bank_mask_s2 : '0;
   assign rh_busy           = cfg.rh_enable && (owed_q != '0 || act_valid_s1 || act_valid_s2
                                                || sched_row_issue.cmd == ROW_ACT);
   assign rh_overflow_event = cfg.rh_enable && overflow_q;

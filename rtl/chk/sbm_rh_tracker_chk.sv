@@ -6,30 +6,30 @@ module sbm_rh_tracker_chk
 #(
     parameter int unsigned ENTRIES = RH_ENTRIES
 ) (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input cfg_t                                                    cfg,
-    input row_cmd_t                                                sched_row_issue,
-    input rfm_req_t                                                rh_rfm_req,
-    input bank_mask_t                                              rh_owed,
-    input bank_mask_t                                              rh_act_block,
-    input logic                                                    rh_busy,
-    input logic                                                    rh_overflow_event,
-    input logic                                                    window_running,
-    input logic                                                    window_armed_q,
-    input logic                                                    window_end,
-    input logic                                                    window_clear_q,
-    input logic                                                    act_valid_s1,
-    input bank_mask_t                                              act_bank_mask_s1,
-    input logic                                                    act_valid_s2,
-    input bank_mask_t                                              act_bank_mask_s2,
-    input logic       [ENTRIES-1:0]                                lookup_match_s2,
-    input logic       [NUM_BANKS-1:0][ENTRIES-1:0]                 table_valid_q,
-    input logic       [NUM_BANKS-1:0][ENTRIES-1:0][RH_COUNT_W-1:0] table_count_q,
-    input logic       [NUM_BANKS-1:0][RH_COUNT_W-1:0]              spill_q,
-    input bank_mask_t                                              owed_q,
-    input bank_mask_t                                              owed_set,
-    input row_t       [NUM_BANKS-1:0]                              owed_row_q
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input cfg_t                                                       cfg,
+    input row_cmd_t                                                   sched_row_issue,
+    input rfm_req_t                                                   rh_rfm_req,
+    input bank_mask_t                                                 rh_owed,
+    input bank_mask_t                                                 rh_act_block,
+    input logic                                                       rh_busy,
+    input logic                                                       rh_overflow_event,
+    input logic                                                       window_running,
+    input logic                                                       window_armed_q,
+    input logic                                                       window_end,
+    input logic                                                       window_clear_q,
+    input logic                                                       act_valid_s1,
+    input bank_mask_t                                                 act_bank_mask_s1,
+    input logic                                                       act_valid_s2,
+    input bank_mask_t                                                 act_bank_mask_s2,
+    input logic       [  ENTRIES-1:0]                                 lookup_match_s2,
+    input logic       [NUM_BANKS-1:0][   ENTRIES-1:0]                 table_valid_q,
+    input logic       [NUM_BANKS-1:0][   ENTRIES-1:0][RH_COUNT_W-1:0] table_count_q,
+    input logic       [NUM_BANKS-1:0][RH_COUNT_W-1:0]                 spill_q,
+    input bank_mask_t                                                 owed_q,
+    input bank_mask_t                                                 owed_set,
+    input row_t       [NUM_BANKS-1:0]                                 owed_row_q
 );
 
   logic       act;
@@ -41,6 +41,27 @@ module sbm_rh_tracker_chk
 
   logic [RH_COUNT_W-1:0] limit;
   assign limit = cfg.rh_threshold - RH_COUNT_W'(1);
+
+  rfm_req_t                   req_prev;
+  bank_mask_t                 block_prev;
+  logic                       rfm_prev;
+  row_t       [NUM_BANKS-1:0] owed_row_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_prev   <= '0;
+      block_prev <= '0;
+      rfm_prev   <= 1'b0;
+    end else begin
+      req_prev   <= rh_rfm_req;
+      block_prev <= rh_act_block;
+      rfm_prev   <= rfm;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    owed_row_prev <= owed_row_q;
+  end
 
   // CONFIGURATION
   config_legal :
@@ -69,8 +90,10 @@ module sbm_rh_tracker_chk
     counts_in_range = '1;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
-        if (table_valid_q[b][i] && (table_count_q[b][i] < spill_q[b] || table_count_q[b][i] > limit))
+        if (table_valid_q[b][i] && (table_count_q[b][i] < spill_q[b]
+            || table_count_q[b][i] > limit)) begin
           counts_in_range[b] = 1'b0;
+        end
       end
     end
   end
@@ -82,16 +105,14 @@ module sbm_rh_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n) spill_q[b] <= limit);
 
     // An owed bank keeps its row until its RFM.
-    owed_row_stable :
+    owed_until_rfm :
     assert property (@(posedge clk) disable iff (!rst_n)
-        owed_q[b] && !(rfm && issue_mask[b]) |=> owed_q[b]
-        && owed_row_q[b] == $past(
-        owed_row_q[b]
-    ));
+        owed_q[b] && !(rfm && issue_mask[b]) |=> owed_q[b] && owed_row_q[b] == owed_row_prev[b]);
   end
 
   one_match :
-  assert property (@(posedge clk) disable iff (!rst_n) act_valid_s2 |-> $onehot0(lookup_match_s2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      act_valid_s2 |-> (lookup_match_s2 & (lookup_match_s2 - 1'b1)) == '0);
 
   // OWED MITIGATIONS
   one_owed_per_bank :
@@ -100,25 +121,25 @@ module sbm_rh_tracker_chk
   // RFM REQUEST
   request_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rh_rfm_req.valid |-> rh_owed[rh_rfm_req.bank] && owed_row_q[rh_rfm_req.bank] == rh_rfm_req.row
+      rh_rfm_req.valid |-> (rh_owed & rh_rfm_req.bank_mask) != '0
+      && owed_row_q[rh_rfm_req.bank] == rh_rfm_req.row
       && rh_rfm_req.bank_mask == bank_mask_t'(1) << rh_rfm_req.bank);
   request_while_owed :
   assert property (@(posedge clk) disable iff (!rst_n) rh_owed != '0 |-> rh_rfm_req.valid);
-  request_stable :
+  request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rh_rfm_req.valid && !rfm |=> rh_rfm_req == $past(
-      rh_rfm_req
-  ));
+      req_prev.valid && !rfm_prev |-> rh_rfm_req == req_prev);
 
   // SCHEDULER OBLIGATIONS
-  // The search of one cycle sees the block and owed bits, and its pick issues in the next.
+  // The search of one cycle sees the block and the request, and its pick issues in the next.
+  // The search also masks the request while an RFM is in the issue register.
   act_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      act |-> ($past(rh_act_block) & issue_mask) == '0 && (rh_act_block & issue_mask) == '0);
+      act |-> ((block_prev | rh_act_block) & issue_mask) == '0);
   rfm_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rfm |-> $past(rh_rfm_req.valid) && $past(rh_rfm_req.bank) == sched_row_issue.bank
-      && $past(rh_rfm_req.row) == sched_row_issue.row && (rh_owed & issue_mask) != '0);
+      rfm |-> req_prev.valid && req_prev.bank == sched_row_issue.bank
+      && req_prev.row == sched_row_issue.row && (rh_owed & issue_mask) != '0);
   no_rfm_twice :
   assert property (@(posedge clk) disable iff (!rst_n) rfm |=> !rfm);
 
@@ -128,11 +149,13 @@ module sbm_rh_tracker_chk
       cfg.rh_enable && (owed_q != '0 || act_valid_s1 || act_valid_s2 || act) |-> rh_busy);
   block_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg.rh_enable |-> (owed_q & ~rh_act_block) == '0 && (act_bank_mask_s1 & ~rh_act_block) == '0
-      && (act_bank_mask_s2 & ~rh_act_block) == '0);
+      cfg.rh_enable |-> ((owed_q | act_bank_mask_s1 | act_bank_mask_s2) & ~rh_act_block) == '0);
   stage_one_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (act_valid_s1 |-> $onehot(act_bank_mask_s1)) and (act_valid_s2 |-> $onehot(act_bank_mask_s2)));
+      (!act_valid_s1 || act_bank_mask_s1 == (act_bank_mask_s1 & -act_bank_mask_s1))
+      && (act_valid_s1 == (act_bank_mask_s1 != '0))
+      && (!act_valid_s2 || act_bank_mask_s2 == (act_bank_mask_s2 & -act_bank_mask_s2))
+      && (act_valid_s2 == (act_bank_mask_s2 != '0)));
 
 endmodule
 
