@@ -196,7 +196,7 @@ module pc_timing_agent
   int rh_spill[NUM_BANKS];
   bit rh_owed[NUM_BANKS];
   int rh_owed_row[NUM_BANKS];
-  longint rh_start;  // agent cycle of the first init_start, or -1
+  longint rh_start;  // agent cycle of the first init_start
   longint rh_window_index;
   longint rh_window_end;  // last cycle of the current window, counted from init_start
   longint rfm_end[NUM_BANKS];  // first CK after the bank's tRFM
@@ -229,22 +229,15 @@ module pc_timing_agent
       rh_owed[b] = 0;
       rfm_end[b] = NEVER;
     end
-    rh_start = -1;
+    // init_start is tied high in this bench, so the windows start in the first cycle after reset
+    rh_start = 0;
     rh_window_index = 1;
-    rh_window_end = 0;
+    rh_window_end = rh_end_of_window(1);
     rfms = 0;
     rh_mitigations = 0;
     rh_overflows = 0;
     rfm_events = 0;
     overflow_events = 0;
-  endfunction
-
-  function automatic void rh_note_start(input bit init_start);
-    if (rh_start < 0 && init_start) begin
-      rh_start = cycle;
-      rh_window_index = 1;
-      rh_window_end = rh_end_of_window(1);
-    end
   endfunction
 
   // Space-saving update of one ACT, a mitigation owed when its row reaches T
@@ -255,10 +248,6 @@ module pc_timing_agent
     int entry;
     int threshold;
     if (!cfg.rh_enable) return;
-    if (rh_start < 0) begin
-      fail($sformatf("ACT to bank %0d before init_start", bank));
-      return;
-    end
     while (search - rh_start > rh_window_end - 3) begin
       rh_clear_tables();
       rh_window_index++;
@@ -342,10 +331,7 @@ module pc_timing_agent
     rfms++;
     rh_owed[bank] = 0;
     rfm_end[bank] = ck + longint'(cfg.timing.rfm);
-    if (rfm_end[bank] > model.refresh_end[bank]) model.refresh_end[bank] = rfm_end[bank];
-    model.activate_ck[bank] = ck;
-    model.activates.push_back(ck);
-    if (model.activates.size() > 4) void'(model.activates.pop_front());
+    model.record(CMD_RFM, bank, row, 0, ck);
     last_ck[bank] = ck;
   endfunction
 

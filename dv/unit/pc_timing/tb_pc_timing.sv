@@ -325,6 +325,95 @@ module tb_pc_timing;
     wait_drained(DRAIN_LIMIT);
   endtask
 
+  // ROW-HAMMER CASES
+  // Protection on at a small threshold and window, so that RFMs are owed in ordinary traffic. The
+  // agents replay the ACTs through their own tracker and check every RFM and every blocked ACT.
+  function automatic cfg_t rh_cfg(input int index);
+    cfg_t c;
+    int   turnaround;
+    c = default_cfg();
+    c.rh_enable = 1'b1;
+    c.rh_threshold = RH_COUNT_W'($urandom_range(2, 6));
+    c.rh_window = RH_WINDOW_W'($urandom_range(1, 3));
+    c.timing.refi = TREFI_W'($urandom_range(1024, 2048));
+    c.timing.rfm = TLONG_W'($urandom_range(20, 230));
+    if (index > 0) begin
+      c.timing.rcd = T_W'($urandom_range(4, 30));
+      c.timing.rp = T_W'($urandom_range(4, 30));
+      c.timing.ras = T_W'($urandom_range(8, 50));
+      c.timing.rrd_s = T_W'($urandom_range(1, 8));
+      c.timing.rrd_l = T_W'($urandom_range(int'(c.timing.rrd_s), 12));
+      c.timing.rc = T_W'($urandom_range(int'(c.timing.ras) + int'(c.timing.rp), 100));
+      c.timing.faw = T_W'($urandom_range(4, 40));
+      c.timing.rtp = T_W'($urandom_range(2, 12));
+      c.timing.wr = T_W'($urandom_range(4, 30));
+      c.timing.rl = T_W'($urandom_range(8, 30));
+      c.timing.wl = T_W'($urandom_range(2, 10));
+      turnaround = int'(c.timing.rl) + 2 - int'(c.timing.wl);
+      c.timing.rtw = T_W'($urandom_range(turnaround, turnaround + 8));
+      c.timing.rfcpb = TLONG_W'($urandom_range(40, 200));
+      c.timing.rfcab = TLONG_W'($urandom_range(100, 400));
+      c.policy_mode = policy_mode_e'($urandom_range(2));
+      c.ref_all_bank = $urandom_range(3) == 0;
+    end
+    return c;
+  endfunction
+
+  // Few rows per bank, so that rows reach T in a window, mixed with runs of hits
+  task automatic case_rh_random(input int index);
+    cfg_t c;
+    c = rh_cfg(index);
+    begin_case($sformatf("rh_random_%0d", index), c, 1);
+    for (int i = 0; i < 800; i++) begin
+      int bank;
+      int row;
+      int length;
+      bank = $urandom_range(15);
+      row = $urandom_range(3);
+      length = ($urandom_range(3) == 0) ? $urandom_range(2, 6) : 1;
+      for (int k = 0; k < length; k++) begin
+        if ($urandom_range(3) == 0) u_pc0.push_write(bank, row, $urandom_range(31));
+        else u_pc0.push_read(bank, row, $urandom_range(31));
+        if ($urandom_range(3) == 0) u_pc1.push_write(bank, row ^ 1, $urandom_range(31));
+        else u_pc1.push_read(bank, row ^ 1, $urandom_range(31));
+      end
+    end
+    wait_drained(DRAIN_LIMIT);
+    u_pc0.rh_settled();
+    u_pc1.rh_settled();
+    $display("%s: T %0d, window %0d x %0d CK, RFMs pc0 %0d pc1 %0d, mitigations %0d %0d", scenario,
+             c.rh_threshold, c.rh_window, c.timing.refi, u_pc0.rfms, u_pc1.rfms,
+             u_pc0.rh_mitigations, u_pc1.rh_mitigations);
+    check(u_pc0.rfms > 0 && u_pc1.rfms > 0, $sformatf(
+          "no RFM at T = %0d: pc0 %0d, pc1 %0d", c.rh_threshold, u_pc0.rfms, u_pc1.rfms));
+  endtask
+
+  // Two banks hammered with more rows than entries, in turn, past the overflow point
+  task automatic case_rh_overflow();
+    cfg_t c;
+    c = default_cfg();
+    c.rh_enable = 1'b1;
+    c.rh_threshold = 14'd3;
+    c.rh_window = 16'd32;
+    c.timing.refi = 16'd1024;
+    c.timing.rfm = 10'd40;
+    begin_case("rh_overflow", c, 1);
+    for (int i = 0; i < 3 * RH_ENTRIES; i++) begin
+      u_pc0.push_read(2, i, 0);
+      u_pc0.push_read(9, i, 0);
+      u_pc1.push_read(4, i, 0);
+      u_pc1.push_read(13, i, 0);
+    end
+    wait_drained(DRAIN_LIMIT);
+    u_pc0.rh_settled();
+    u_pc1.rh_settled();
+    $display("%s: RFMs pc0 %0d pc1 %0d, overflows %0d %0d", scenario, u_pc0.rfms, u_pc1.rfms,
+             u_pc0.rh_overflows, u_pc1.rh_overflows);
+    check(u_pc0.rh_overflows >= 2 && u_pc1.rh_overflows >= 2, $sformatf(
+          "overflows pc0 %0d, pc1 %0d, two or more expected each", u_pc0.rh_overflows,
+          u_pc1.rh_overflows));
+  endtask
+
   int seed;
 
   initial begin
@@ -343,6 +432,8 @@ module tb_pc_timing;
     case_refresh_mid_run();
     case_all_bank();
     for (int i = 0; i < 3; i++) case_random(i);
+    case_rh_overflow();
+    for (int i = 0; i < 3; i++) case_rh_random(i);
 
     checks += u_pc0.checks + u_pc1.checks;
     errors += u_pc0.errors + u_pc1.errors;
