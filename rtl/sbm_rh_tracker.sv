@@ -23,11 +23,14 @@ module sbm_rh_tracker
 
   // Compare results of one bank's table, registered for the pick
   typedef struct packed {
-    entry_mask_t match;        // valid entry holding the row
+    entry_mask_t match;                  // valid entry holding the row
     entry_mask_t free;
-    entry_mask_t at_spill;     // valid entry whose count equals the spillover count
+    entry_mask_t at_spill;               // valid entry whose count equals the spillover count
     count_t      match_count;
     count_t      spill;
+    logic        match_at_limit;         // the matched count is the threshold less one
+    logic        spill_at_limit;
+    logic        spill_before_overflow;  // the spillover count is the threshold less two
   } lookup_t;
 
   function automatic entry_mask_t lowest_entry(input entry_mask_t mask);
@@ -136,6 +139,7 @@ module sbm_rh_tracker
   // STAGE 2: TABLE LOOKUP
   // The bank mask selects one table, and every entry is compared with the row at once. An ACT
   // that meets the window clear here sees an empty table, because the clear lands before its pick.
+  // The threshold compares are made here too, which keeps the pick short.
   entry_mask_t                              valid_sel;
   row_t        [  ENTRIES-1:0]              row_sel;
   count_t      [  ENTRIES-1:0]              count_sel;
@@ -172,6 +176,9 @@ module sbm_rh_tracker
       lookup      = '0;
       lookup.free = '1;
     end
+    lookup.match_at_limit        = lookup.match_count == threshold_less_one;
+    lookup.spill_at_limit        = lookup.spill == threshold_less_one;
+    lookup.spill_before_overflow = lookup.spill == threshold_less_two;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,16 +229,14 @@ module sbm_rh_tracker
     end
   end
 
-  // The limit is compared before the increment, off the adder's path.
-  assign at_limit    = hit ? lookup_s2.match_count == threshold_less_one
-                           : lookup_s2.spill == threshold_less_one;
+  assign at_limit = hit ? lookup_s2.match_at_limit : lookup_s2.spill_at_limit;
   assign count_next = (hit ? lookup_s2.match_count : lookup_s2.spill) + count_t'(1);
   assign count_write = at_limit ? lookup_s2.spill : count_next;
 
   assign entry_write = act_valid_s2 && tracked;
   assign mitigate = entry_write && at_limit;
   assign spill_up = act_valid_s2 && !tracked;
-  assign overflow = spill_up && lookup_s2.spill == threshold_less_two;
+  assign overflow = spill_up && lookup_s2.spill_before_overflow;
 
   // TABLE UPDATE
   // The window clear wins over a write in the same cycle, and the write's mitigation stays owed.
