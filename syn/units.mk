@@ -1,10 +1,12 @@
 # LAYOUT UNITS
 # Every unit whole, except that the return buffer is laid out as one of its two identical
-# pseudo-channel halves, and the write queue and the scheduler at half their depths. The
-# engine and top level are the sum of these units, so they are timed only by the top-level synthesis.
+# pseudo-channel halves, the write queue and the scheduler at half their depths, and the row-hammer
+# tracker at a quarter of its entries. The engine and top level are the sum of these units, so
+# they are timed only by the top-level synthesis.
 PNR_UNITS ?= sbm_addr_map sbm_refresh sbm_init_power sbm_ecc_wrdata sbm_rmw_buffer sbm_scrub \
              sbm_dfi_mux sbm_bank_timing sbm_regs port_arb_read port_arb_write sbm_axi_port \
-             write_queue sbm_scheduler sbm_read_queue sbm_page_policy sbm_read_return_pc
+             write_queue sbm_scheduler sbm_read_queue sbm_page_policy sbm_read_return_pc \
+             sbm_rh_tracker
 
 # The port arbiters take the payload widths of the top level, which are $bits(rd_access_t) and
 # $bits(wr_access_t) of the package.
@@ -21,6 +23,10 @@ PNR_PARAMS_write_queue := DEPTH=32 SLOTS=64
 # The scheduler with views of 32 entries, about 22,000 cells. At the full depth of 64 it is about
 # 43,000.
 PNR_PARAMS_sbm_scheduler := DEPTH=32
+
+# The row-hammer tracker with 16 entries per bank, about 31,000 cells. At the full 64 entries it
+# is about 116,000, past the size at which units are laid out whole.
+PNR_PARAMS_sbm_rh_tracker := ENTRIES=16
 
 # The DFI mux registers about 2,300 port bits with no logic in between, so hold repair adds
 # more buffers than the unit has cells. It gets a sparser floorplan, because at the shared
