@@ -41,7 +41,7 @@ struct DfiIn {
 // Row and column command encodings on the DFI
 enum RowCmd : uint8_t {
   kRowNop = 0, kRowAct = 1, kRowPre = 2, kRowPrea = 3, kRowRefPb = 4, kRowRefAb = 5, kRowMrs = 6,
-  kRowPde = 7, kRowPdx = 8, kRowSre = 9, kRowSrx = 10
+  kRowPde = 7, kRowPdx = 8, kRowSre = 9, kRowSrx = 10, kRowRfm = 11
 };
 enum ColCmd : uint8_t { kColNop = 0, kColRd = 1, kColWr = 2 };
 
@@ -66,6 +66,7 @@ class DramModel {
     uint64_t dfi_busy_phases = 0; // DFI phases with dfi_rddata_valid or dfi_wrdata_en high
     uint64_t refresh_per_bank = 0;
     uint64_t refresh_all_bank = 0;
+    uint64_t rfm = 0;
     uint64_t activates_bank[kNumBanks] = {};
     uint64_t hits_bank[kNumBanks] = {};     // columns that are not the first since the bank's ACT
   };
@@ -75,6 +76,8 @@ class DramModel {
   void configure(const Timing& timing, const RefreshConfig& refresh, const InitTable& table);
   const Timing& timing() const { return timing_; }
   const RefreshConfig& refresh() const { return refresh_; }
+  void configure_row_hammer(const RowHammerConfig& config) { row_hammer_ = config; }
+  const RowHammerConfig& row_hammer() const { return row_hammer_; }
   void set_reporter(Reporter reporter) { reporter_ = std::move(reporter); }
   void set_command_hook(CommandHook hook) { command_hook_ = std::move(hook); }
   void set_data_hook(DataHook hook) { data_hook_ = std::move(hook); }
@@ -121,6 +124,19 @@ class DramModel {
   int64_t refresh_debt(int pc) const { return channel_[pc].intervals - channel_[pc].refreshes; }
   int64_t max_refresh_debt() const { return max_debt_; }
   int64_t min_refresh_debt() const { return min_debt_; }
+
+  // Row disturbance: neighbour ACTs at distance 1 and 2 since each row's last refresh, checked
+  // against B(e) while RH_CTRL.EN is set
+  static constexpr int kBlastRadius = 2;
+  static constexpr int kRowsPerRefresh = 4;
+  uint64_t disturbance(int pc, int bank, int row) const;
+  uint64_t disturbance_bound(int64_t elapsed_ck) const;
+  int64_t last_refresh(int pc, int bank, int row) const;    // CK of the row's last refresh or DRAM reset
+  int refresh_counter(int pc, int bank) const { return channel_[pc].refresh_row[bank]; }
+  uint64_t max_disturbance() const { return max_disturbance_; }
+  uint64_t max_disturbance_bound() const { return max_disturbance_bound_; }   // B(e) at that count
+  double max_disturbance_ratio() const { return max_ratio_; }                // largest count / B(e)
+  uint64_t disturbance_violations() const { return disturbance_violations_; }
 
  private:
   enum class State { kIdle, kActive, kPrecharging, kRefreshing };

@@ -11,6 +11,7 @@
 #include "apb_master.h"
 #include "axi_master.h"
 #include "dram_model.h"
+#include "rh_tracker.h"
 #include "types.h"
 
 class Vsbm_top;
@@ -102,6 +103,13 @@ class Harness {
   const RefreshConfig& refresh() const { return refresh_; }
   const InitTable& init_table() const { return init_table_; }
 
+  // Row-hammer registers. set_row_hammer keeps a wanted set that every init() writes, after each
+  // reset too, where it differs from what the registers hold. program_row_hammer writes it now.
+  void set_row_hammer(const RowHammerConfig& config) { rh_wanted_ = config; }
+  void program_row_hammer(const RowHammerConfig& config);
+  const RowHammerConfig& row_hammer() const { return rh_; }   // as reset and written since
+  const RowHammerConfig& row_hammer_wanted() const { return rh_wanted_; }
+
   // APB, blocking: each call runs the clock until the transfer completes
   bool apb_write(uint32_t addr, uint32_t data);          // returns PSLVERR
   bool apb_read(uint32_t addr, uint32_t& data);          // returns PSLVERR
@@ -111,6 +119,9 @@ class Harness {
   // Masters and model
   AxiMaster& axi(int port) { return *masters_[port]; }
   DramModel& dram() { return *dram_; }
+  RowHammerTracker& rh() { return *tracker_; }
+  const RowHammerTracker& rh() const { return *tracker_; }
+  bool wait_mitigations(uint64_t max_cycles);   // until no mitigation is owed
   bool all_masters_idle() const;
 
   // Inputs outside the masters
@@ -121,6 +132,9 @@ class Harness {
   bool ecc_enable() const { return ecc_enable_; }
   bool ecc_en() const { return ecc_en_; }   // ECC_CTRL.EN as reset and written since
   bool irq();
+
+  // End-of-test checks of the harness itself, called after Test::finish
+  void finish();
 
   // Test-plan cover points, written with +cover_file=PATH
   bool write_cover(const std::string& path) const;
@@ -150,6 +164,8 @@ class Harness {
   bool default_table() const;
   void follow_ecc_bit();
   void follow_register_write(uint32_t addr, uint32_t data);
+  bool expected_slverr(uint32_t addr, uint32_t data) const;
+  void configure_models();
   void drive_reset_inputs();
   void drive_inputs();
   void check_reset_outputs();
@@ -172,11 +188,14 @@ class Harness {
   std::unique_ptr<ApbMaster> apb_;
   std::unique_ptr<DramModel> dram_;
   std::unique_ptr<CoverMonitor> cover_;
+  std::unique_ptr<RowHammerTracker> tracker_;
   std::vector<Listener*> listeners_;
 
   Timing timing_;
   RefreshConfig refresh_;
   InitTable init_table_;
+  RowHammerConfig rh_;
+  RowHammerConfig rh_wanted_;
   uint64_t cycle_ = 0;
   uint64_t budget_end_ = 0;
   uint64_t first_cycle_after_reset_ = 0;

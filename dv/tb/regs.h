@@ -37,6 +37,13 @@ constexpr uint32_t kCntEccUe = 0x264;   // + 16c
 constexpr uint32_t kCntScrub = 0x268;   // + 16c
 constexpr uint32_t kCntScrubWb = 0x26c; // + 16c
 constexpr uint32_t kCntHoldPre = 0x21c; // + 16c
+constexpr uint32_t kTimingRfm = 0x09c;  // TIMING[23], tRFM
+constexpr uint32_t kRhCtrl = 0x280;
+constexpr uint32_t kRhThreshold = 0x284;
+constexpr uint32_t kRhWindow = 0x288;
+constexpr uint32_t kRhStatus = 0x28c;
+constexpr uint32_t kCntRfm = 0x290;     // + 8c
+constexpr uint32_t kCntRhOverflow = 0x294; // + 8c
 constexpr uint32_t kCntAct = 0x400;     // + 64c + 4b
 constexpr uint32_t kCntHit = 0x500;     // + 64c + 4b
 
@@ -60,6 +67,22 @@ constexpr uint32_t kEccCtrlUeIrqEn = 1u << 5;
 constexpr uint32_t kEccStatusCe = 1u << 0;
 constexpr uint32_t kEccStatusUe = 1u << 1;
 constexpr uint32_t kEccStatusLogValid = 1u << 2;
+
+constexpr uint32_t kRhCtrlEn = 1u << 0;
+constexpr uint32_t kRhCtrlOvfIrqEn = 1u << 4;
+constexpr uint32_t kRhStatusOverflow = 3u << 0;   // bit c for PCc
+
+constexpr uint32_t kRhThresholdMin = 2;
+constexpr uint32_t kRhThresholdMax = 16383;
+constexpr uint32_t kRhThresholdReset = 10500;
+constexpr uint32_t kRhWindowMax = 65535;
+constexpr uint32_t kRhWindowReset = 8192;
+constexpr unsigned kTimingRfmWidth = 10;
+constexpr uint32_t kTimingRfmReset = 230;
+
+inline uint32_t rh_ctrl(bool enable, bool overflow_irq) { return uint32_t(enable) | uint32_t(overflow_irq) << 4; }
+inline uint32_t cnt_rfm(int pc) { return kCntRfm + 8 * uint32_t(pc); }
+inline uint32_t cnt_rh_overflow(int pc) { return kCntRhOverflow + 8 * uint32_t(pc); }
 
 constexpr uint32_t kModeClosed = 0;
 constexpr uint32_t kModeAdaptive = 1;
@@ -93,7 +116,8 @@ inline int ecc_log_word(uint32_t info) { return int(info >> 8 & 3); }
 inline bool ecc_log_ue(uint32_t info) { return info >> 12 & 1; }
 inline int ecc_log_source(uint32_t info) { return int(info >> 16 & 3); }
 
-// Field width of each timing register, in the order of the default set
+// Field width of each timing register, in the order of the default set. TIMING[23] (tRFM) is kept
+// with the row-hammer registers.
 constexpr unsigned kTimingCount = 23;
 constexpr unsigned kTimingWidth[kTimingCount] = {8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
                                                  8, 8, 8, 8, 16, 10, 10, 8, 10, 8, 8};

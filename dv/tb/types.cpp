@@ -16,6 +16,7 @@ const char* dram_op_name(DramOp op) {
     case DramOp::kSrx: return "SRX";
     case DramOp::kRd: return "RD";
     case DramOp::kWr: return "WR";
+    case DramOp::kRfm: return "RFM";
   }
   return "?";
 }

@@ -52,7 +52,7 @@ struct AxiReadBurst {
 };
 
 // DRAM COMMANDS
-enum class DramOp : uint8_t { kAct, kPre, kPrea, kRefPb, kRefAb, kMrs, kPde, kPdx, kSre, kSrx, kRd, kWr };
+enum class DramOp : uint8_t { kAct, kPre, kPrea, kRefPb, kRefAb, kMrs, kPde, kPdx, kSre, kSrx, kRd, kWr, kRfm };
 
 const char* dram_op_name(DramOp op);
 
@@ -63,7 +63,7 @@ struct DramCommand {
   int pc = 0;         // -1 for channel-wide power commands
   DramOp op = DramOp::kAct;
   int bank = 0;
-  int row = 0;        // ACT row, MRS opcode
+  int row = 0;        // ACT and RFM row, MRS opcode
   int col = 0;
   bool ap = false;
 };
@@ -86,6 +86,17 @@ struct RefreshConfig {
   unsigned postpone_limit = 8;
   unsigned pullin_limit = 4;
   static RefreshConfig defaults() { return RefreshConfig(); }
+};
+
+// ROW-HAMMER REGISTERS
+// RH_CTRL, RH_THRESHOLD, RH_WINDOW and tRFM (TIMING[23]), at their reset values
+struct RowHammerConfig {
+  bool enable = true;
+  bool overflow_irq = false;
+  unsigned threshold = 10500;
+  unsigned window = 8192;      // in tREFI
+  unsigned rfm = 230;          // tRFM in CK
+  static RowHammerConfig defaults() { return RowHammerConfig(); }
 };
 
 // INIT TABLE ENTRY
