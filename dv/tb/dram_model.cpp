@@ -13,8 +13,8 @@ namespace {
 
 const char* row_name(uint8_t code) {
   static const char* const names[] = {"NOP", "ACT", "PRE", "PREA", "REFPB", "REFAB", "MRS", "PDE",
-                                      "PDX", "SRE", "SRX"};
-  return code < 11 ? names[code] : "ROW_RESERVED";
+                                      "PDX", "SRE", "SRX", "RFM"};
+  return code <= kRowRfm ? names[code] : "ROW_RESERVED";
 }
 
 std::string format(const char* format_string, ...) __attribute__((format(printf, 1, 2)));
@@ -114,6 +114,12 @@ void DramModel::reset_state() {
   ecc_mode_ = false;
   for (auto& patterns : check_xor_) patterns.clear();
   poison_.clear();
+  for (int pc = 0; pc < kNumPc; pc++) {
+    for (int bank = 0; bank < kNumBanks; bank++) {
+      disturbance_[pc][bank].clear();
+      counter_refresh_[pc][bank].assign(kNumRows / kRowsPerRefresh, kNever);
+    }
+  }
   cke_ = false;
   cke_seen_ = false;
   cke_rise_ = kNever;
@@ -204,7 +210,7 @@ void DramModel::row_command(uint64_t cycle, int phase, uint8_t code, int bank, i
   Channel& channel = channel_[pc];
   settle(channel, ck);
 
-  if (code > kRowSrx) {
+  if (code > kRowRfm) {
     report(cycle, ck, pc, name, "encoding", format("row command value %u", code));
     return;
   }
@@ -212,7 +218,7 @@ void DramModel::row_command(uint64_t cycle, int phase, uint8_t code, int bank, i
     report(cycle, ck, pc, name, "phase", format("row command at phase %d", phase));
     return;
   }
-  if (code >= kRowPde) {
+  if (code >= kRowPde && code <= kRowSrx) {
     if (phase != 0) report(cycle, ck, -1, name, "phase", "power command not at phase 0");
     return;  // handled per cycle by power_command
   }
@@ -263,7 +269,7 @@ void DramModel::row_command(uint64_t cycle, int phase, uint8_t code, int bank, i
                format("bank %d precharging until CK %lld", bank, (long long)target.idle_at));
         return;
       case State::kRefreshing:
-        report(cycle, ck, pc, what, "tRFC",
+        report(cycle, ck, pc, what, target.busy_rule,
                format("bank %d refreshing until CK %lld", bank, (long long)target.idle_at));
         return;
     }
@@ -308,6 +314,7 @@ void DramModel::row_command(uint64_t cycle, int phase, uint8_t code, int bank, i
       target.column_since_activate = false;
       counters_[pc].activates++;
       counters_[pc].activates_bank[bank]++;
+      disturb(cycle, ck, pc, bank, addr);
       break;
     }
     case kRowPre: {
@@ -337,8 +344,26 @@ void DramModel::row_command(uint64_t cycle, int phase, uint8_t code, int bank, i
       activate_spacing(name);
       target.state = State::kRefreshing;
       target.idle_at = ck + t.rfc_pb;
+      target.busy_rule = "tRFC";
       counters_[pc].refresh_per_bank++;
+      refresh_rows(pc, bank, ck);
       refresh_issued(cycle, ck, pc, bank);
+      break;
+    }
+    case kRowRfm: {
+      command.op = DramOp::kRfm;
+      bank_must_be_idle(name);
+      if (target.act != kNever && ck - target.act < int64_t(t.rc)) {
+        report(cycle, ck, pc, name, "tRC",
+               format("bank %d ACT at CK %lld, %lld < %u", bank, (long long)target.act,
+                      (long long)(ck - target.act), t.rc));
+      }
+      activate_spacing(name);
+      target.state = State::kRefreshing;
+      target.idle_at = ck + row_hammer_.rfm;
+      target.busy_rule = "tRFM";
+      counters_[pc].rfm++;
+      refresh_around(pc, bank, addr, ck);
       break;
     }
     case kRowRefAb:
@@ -349,16 +374,19 @@ void DramModel::row_command(uint64_t cycle, int phase, uint8_t code, int bank, i
         const Bank& state = channel.banks[index];
         if (state.state == State::kIdle) continue;
         const char* rule = state.state == State::kPrecharging ? "tRP"
-                           : state.state == State::kRefreshing ? "tRFC"
+                           : state.state == State::kRefreshing ? state.busy_rule
                                                                 : "bank state";
         report(cycle, ck, pc, name, rule,
                format("bank %d not idle (%s)", index,
                       state.state == State::kActive ? "open" : "busy"));
       }
       if (refresh) {
-        for (auto& state : channel.banks) {
+        for (int index = 0; index < kNumBanks; index++) {
+          Bank& state = channel.banks[index];
           state.state = State::kRefreshing;
           state.idle_at = ck + t.rfc_ab;
+          state.busy_rule = "tRFC";
+          refresh_rows(pc, index, ck);
         }
         channel.busy_until = ck + t.rfc_ab;
         channel.busy_rule = "tRFCab";
@@ -740,6 +768,7 @@ void DramModel::cycle(uint64_t cycle, const DfiOut& out, DfiIn& in) {
   if (!out.reset_n) {
     if (reset_n_ || cycle == 0) reset_state();
     reset_n_ = false;
+    dram_reset_ck_ = base + kNumPhases;
     for (int phase = 0; phase < kNumPhases; phase++) {
       if (out.row_cmd[phase] != kRowNop) {
         report(cycle, base + phase, -1, row_name(out.row_cmd[phase]), "reset",
@@ -974,6 +1003,76 @@ void DramModel::refresh_tick(uint64_t cycle, int64_t ck) {
     if (refresh_check_ && debt > int64_t(refresh_.postpone_limit)) {
       report(cycle, ck, pc, "REF", "refresh debt",
              format("debt %lld above POSTPONE_LIMIT %u", (long long)debt, refresh_.postpone_limit));
+    }
+  }
+}
+
+// ROW DISTURBANCE
+// Each refresh of a bank refreshes the next four rows of its counter, and an RFM the rows within
+// the blast radius of the row it names. A row keeps an entry while it has a count, or while an RFM
+// has refreshed it more recently than the counter.
+
+void DramModel::refresh_rows(int pc, int bank, int64_t ck) {
+  int& next = channel_[pc].refresh_row[bank];
+  counter_refresh_[pc][bank][size_t(next / kRowsPerRefresh)] = ck;
+  auto& rows = disturbance_[pc][bank];
+  if (!rows.empty()) {
+    for (int row = next; row < next + kRowsPerRefresh; row++) rows.erase(row);
+  }
+  next = (next + kRowsPerRefresh) % kNumRows;
+}
+
+void DramModel::refresh_around(int pc, int bank, int row, int64_t ck) {
+  for (int victim = row - kBlastRadius; victim <= row + kBlastRadius; victim++) {
+    if (victim < 0 || victim >= kNumRows) continue;
+    disturbance_[pc][bank][victim] = Disturbance{0, ck};
+  }
+}
+
+int64_t DramModel::last_refresh(int pc, int bank, int row) const {
+  int64_t since = std::max(dram_reset_ck_, counter_refresh_[pc][bank][size_t(row / kRowsPerRefresh)]);
+  auto found = disturbance_[pc][bank].find(row);
+  if (found != disturbance_[pc][bank].end()) since = std::max(since, found->second.since);
+  return since;
+}
+
+uint64_t DramModel::disturbance(int pc, int bank, int row) const {
+  auto found = disturbance_[pc][bank].find(row);
+  return found == disturbance_[pc][bank].end() ? 0 : found->second.count;
+}
+
+// B(e) = 4 ((T - 1) K(e) + 1), where K(e) is the number of tracker windows that e CK can touch
+uint64_t DramModel::disturbance_bound(int64_t elapsed_ck) const {
+  uint64_t window_ck = 4 * ((uint64_t(row_hammer_.window) * timing_.refi) / 4);
+  uint64_t windows = 2 + (window_ck ? uint64_t(std::max<int64_t>(elapsed_ck, 0)) / window_ck : 0);
+  uint64_t threshold = std::max(row_hammer_.threshold, 1u);
+  return 4 * ((threshold - 1) * windows + 1);
+}
+
+void DramModel::disturb(uint64_t cycle, int64_t ck, int pc, int bank, int row) {
+  auto& rows = disturbance_[pc][bank];
+  for (int victim = row - kBlastRadius; victim <= row + kBlastRadius; victim++) {
+    if (victim == row || victim < 0 || victim >= kNumRows) continue;
+    auto found = rows.find(victim);
+    if (found == rows.end()) {
+      int64_t since = std::max(dram_reset_ck_, counter_refresh_[pc][bank][size_t(victim / kRowsPerRefresh)]);
+      found = rows.emplace(victim, Disturbance{0, since}).first;
+    }
+    Disturbance& entry = found->second;
+    entry.count++;
+    uint64_t bound = disturbance_bound(ck - entry.since);
+    double ratio = double(entry.count) / double(bound);
+    if (entry.count > max_disturbance_) {
+      max_disturbance_ = entry.count;
+      max_disturbance_bound_ = bound;
+    }
+    max_ratio_ = std::max(max_ratio_, ratio);
+    if (row_hammer_.enable && entry.count > bound) {
+      disturbance_violations_++;
+      report(cycle, ck, pc, "ACT", "row disturbance",
+             format("bank %d row %d has %llu neighbour activates since its refresh at CK %lld, bound %llu",
+                    bank, victim, (unsigned long long)entry.count, (long long)entry.since,
+                    (unsigned long long)bound));
     }
   }
 }

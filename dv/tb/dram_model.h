@@ -152,6 +152,7 @@ class DramModel {
     int64_t last_read = kNever;
     int64_t last_write_end = kNever;
     bool column_since_activate = false;
+    const char* busy_rule = "tRFC";   // rule of the Refreshing state
   };
 
   struct Pending {                 // a column's data on the bus
@@ -184,6 +185,12 @@ class DramModel {
     int64_t refreshes = 0;
     uint16_t round = 0;            // banks refreshed in the current per-bank round
     bool refresh_all_bank_cycle = false;
+    int refresh_row[kNumBanks] = {};   // next row of the refresh counter
+  };
+
+  struct Disturbance {
+    uint64_t count = 0;
+    int64_t since = 0;             // last refresh of the row
   };
 
   void report(uint64_t cycle, int64_t ck, int pc, const char* command, const char* rule,
@@ -205,11 +212,15 @@ class DramModel {
   void refresh_tick(uint64_t cycle, int64_t ck);
   void refresh_issued(uint64_t cycle, int64_t ck, int pc, int bank);
   int64_t refresh_interval() const;
+  void refresh_rows(int pc, int bank, int64_t ck);
+  void refresh_around(int pc, int bank, int row, int64_t ck);
+  void disturb(uint64_t cycle, int64_t ck, int pc, int bank, int row);
   uint64_t key(int pc, int bank, int row, int col) const;
 
   std::mt19937_64 rng_;
   Timing timing_;
   RefreshConfig refresh_;
+  RowHammerConfig row_hammer_;
   InitTable init_table_;
   Reporter reporter_;
   CommandHook command_hook_;
@@ -254,6 +265,15 @@ class DramModel {
   std::map<std::string, uint64_t> rule_counts_;
   int64_t max_debt_ = 0;
   int64_t min_debt_ = 0;
+
+  // Rows with a count, or refreshed by RFM since the refresh counter last passed them
+  std::unordered_map<int, Disturbance> disturbance_[kNumPc][kNumBanks];
+  std::vector<int64_t> counter_refresh_[kNumPc][kNumBanks];   // per group of four rows
+  int64_t dram_reset_ck_ = 0;
+  uint64_t max_disturbance_ = 0;
+  uint64_t max_disturbance_bound_ = 0;
+  double max_ratio_ = 0.0;
+  uint64_t disturbance_violations_ = 0;
 };
 
 }  // namespace sbm

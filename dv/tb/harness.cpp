@@ -92,7 +92,10 @@ Harness::Harness(uint64_t seed, const std::string& test_name, int argc, char** a
   for (int port = 0; port < kNumPorts; port++) masters_.push_back(std::make_unique<AxiMaster>(*this, port));
   apb_ = std::make_unique<ApbMaster>();
   dram_ = std::make_unique<DramModel>(seed);
-  dram_->configure(timing_, refresh_, init_table_);
+  tracker_ = std::make_unique<RowHammerTracker>();
+  tracker_->set_reporter([this](uint64_t cycle, const std::string& text) { error("RH: %s", text.c_str()); },
+                         [this](uint64_t cycle, const std::string& text) { note("RH: %s", text.c_str()); });
+  configure_models();
   if (has_plusarg("phy_delay")) dram_->set_read_delay(std::stoi(plusarg("phy_delay")));
   dram_->set_reporter([this](const std::string& text) { error("%s", text.c_str()); });
   bool command_log = has_plusarg("dfi_log");
@@ -102,6 +105,7 @@ Harness::Harness(uint64_t seed, const std::string& test_name, int argc, char** a
              (unsigned long long)command.ck, command.pc, dram_op_name(command.op), command.bank, command.row,
              command.col, command.ap ? " ap" : "");
     }
+    tracker_->command(command);
     for (Listener* listener : listeners_) listener->on_dram_cmd(command);
   });
   dram_->set_data_hook([this](uint64_t cycle, int pc, int bank, int row, int col, bool write,
@@ -175,6 +179,12 @@ void Harness::note(const char* format, ...) {
 
 bool Harness::irq() { return top_->irq; }
 
+void Harness::configure_models() {
+  dram_->configure(timing_, refresh_, init_table_);
+  dram_->configure_row_hammer(rh_);
+  tracker_->configure(rh_, timing_);
+}
+
 void Harness::set_budget(uint64_t cycles) { budget_end_ = cycle_ + cycles; }
 
 bool Harness::write_cover(const std::string& path) const { return cover_->write(path); }
@@ -199,6 +209,10 @@ bool Harness::wait_until(const std::function<bool()>& condition, uint64_t max_cy
 
 bool Harness::wait_idle(uint64_t max_cycles) {
   return wait_until([this] { return all_masters_idle() && !dram_->data_in_flight(); }, max_cycles);
+}
+
+bool Harness::wait_mitigations(uint64_t max_cycles) {
+  return wait_until([this] { return tracker_->owed_count() == 0; }, max_cycles);
 }
 
 // INPUTS
@@ -373,6 +387,7 @@ void Harness::sample_outputs() {
     if (cycle_ > 0) check_reset_outputs();
     return;
   }
+  tracker_->cycle(cycle_, dfi.init_start, top.irq, ecc_irq_enabled_);
 
   // Ports
   for (int port = 0; port < kNumPorts; port++) {
@@ -474,7 +489,10 @@ void Harness::reset(int cycles) {
   init_started_ = false;
   timing_ = Timing::defaults();
   refresh_ = RefreshConfig::defaults();
-  dram_->configure(timing_, refresh_, init_table_);
+  rh_ = RowHammerConfig::defaults();
+  ecc_irq_enabled_ = false;
+  tracker_->reset();
+  configure_models();
   ecc_en_ = ecc_enable_;
   follow_ecc_bit();
   for (auto& master : masters_) master->flush();
@@ -518,6 +536,7 @@ bool Harness::apb_read(uint32_t addr, uint32_t& data) {
   }
   data = apb_->read_data();
   for (Listener* listener : listeners_) listener->on_apb(cycle_ - 1, false, addr, data, apb_->slverr());
+  if (!apb_->slverr()) tracker_->register_read(cycle_ - 1, addr & 0xffc, data);
   return apb_->slverr();
 }
 
@@ -537,17 +556,56 @@ void Harness::apb_write_ok(uint32_t addr, uint32_t data) {
 // write that the registers accept, cut to the field width. Writes after INIT_STARTED must be refused
 // and leave the model as it was.
 void Harness::follow_register_write(uint32_t addr, uint32_t data) {
+  tracker_->register_write(cycle_ - 1, addr, data);
+  if (addr == reg::kEccCtrl && (data & (reg::kEccCtrlCeIrqEn | reg::kEccCtrlUeIrqEn))) ecc_irq_enabled_ = true;
+  if (follow_row_hammer_write(addr, data)) {
+    configure_models();
+    return;
+  }
   if (addr == reg::kCtrl && (data & reg::kCtrlInitStart)) init_started_ = true;
   if (addr == reg::kRefresh) {
     refresh_.all_bank = data & 1;
     refresh_.postpone_limit = (data >> 8) & 31;
     refresh_.pullin_limit = (data >> 16) & 31;
-    dram_->configure(timing_, refresh_, init_table_);
+    configure_models();
   }
   uint32_t index = (addr - reg::kTiming) / 4;
   if (addr < reg::kTiming || index >= reg::kTimingCount || init_started_) return;
   timing_.at(int(index)) = data & ((1u << reg::kTimingWidth[index]) - 1);
-  dram_->configure(timing_, refresh_, init_table_);
+  configure_models();
+}
+
+// A write to a row-hammer register is followed only where the specification accepts it. The
+// answer of the design is left to the tests, which expect PSLVERR at the unmapped addresses of
+// release 1.1 too.
+bool Harness::follow_row_hammer_write(uint32_t addr, uint32_t data) {
+  switch (addr) {
+    case reg::kTimingRfm:
+      if (!init_started_) rh_.rfm = data & ((1u << reg::kTimingRfmWidth) - 1);
+      return true;
+    case reg::kRhCtrl:
+      if (init_started_ && bool(data & reg::kRhCtrlEn) != rh_.enable) return true;
+      rh_.enable = data & reg::kRhCtrlEn;
+      rh_.overflow_irq = data & reg::kRhCtrlOvfIrqEn;
+      return true;
+    case reg::kRhThreshold:
+      if (!init_started_ && data >= reg::kRhThresholdMin && data <= reg::kRhThresholdMax) rh_.threshold = data;
+      return true;
+    case reg::kRhWindow:
+      if (!init_started_ && data != 0 && data <= reg::kRhWindowMax) rh_.window = data;
+      return true;
+    default:
+      return false;
+  }
+}
+
+void Harness::program_row_hammer(const RowHammerConfig& config) {
+  if (config.rfm != rh_.rfm) apb_write_ok(reg::kTimingRfm, config.rfm);
+  if (config.threshold != rh_.threshold) apb_write_ok(reg::kRhThreshold, config.threshold);
+  if (config.window != rh_.window) apb_write_ok(reg::kRhWindow, config.window);
+  if (config.enable != rh_.enable || config.overflow_irq != rh_.overflow_irq) {
+    apb_write_ok(reg::kRhCtrl, reg::rh_ctrl(config.enable, config.overflow_irq));
+  }
 }
 
 void Harness::program_timing(const Timing& timing) {
@@ -569,7 +627,7 @@ void Harness::program_init_table(const InitTable& table) {
     apb_write_ok(reg::kInit + 8 * uint32_t(entry), word0);
     apb_write_ok(reg::kInit + 8 * uint32_t(entry) + 4, e.wait_ck);
   }
-  dram_->configure(timing_, refresh_, init_table_);
+  configure_models();
 }
 
 void Harness::start_init() { apb_write_ok(reg::kCtrl, reg::kCtrlInitStart); }
@@ -611,7 +669,7 @@ void Harness::follow_ecc_bit() {
   uint16_t followed = uint16_t((addr & ~bit) | (ecc_en_ ? bit : 0));
   if (!default_table() || followed == addr) return;
   addr = followed;
-  dram_->configure(timing_, refresh_, init_table_);
+  configure_models();
 }
 
 void Harness::init() { init(timing_, refresh_); }
@@ -631,10 +689,41 @@ void Harness::init(const Timing& timing, const RefreshConfig& refresh) {
   } else {
     program_init_table(init_table_);
   }
+  program_row_hammer(rh_wanted_);
 
-  dram_->configure(timing_, refresh_, init_table_);
+  configure_models();
   start_init();
   if (!wait_init_done()) throw TestAbort{"initialization did not complete"};
+}
+
+// END OF TEST
+
+// A test that does not expect mitigations runs with the protection at its defaults, where no
+// workload of the test list comes near the threshold
+void Harness::finish() {
+  tracker_->finish(cycle_);
+  if (mitigations_expected_) return;
+  for (int pc = 0; pc < kNumPc; pc++) {
+    if (tracker_->rfm_predicted(pc) || tracker_->rfm_seen(pc) || tracker_->overflow_events(pc)) {
+      error("RH: PC%d has %llu mitigations predicted, %llu RFMs seen and %llu overflow events in a test that expects none",
+            pc, (unsigned long long)tracker_->rfm_predicted(pc), (unsigned long long)tracker_->rfm_seen(pc),
+            (unsigned long long)tracker_->overflow_events(pc));
+    }
+  }
+}
+
+void Harness::report() const {
+  const DramModel& dram = *dram_;
+  printf("RH disturbance: largest count %llu (bound %llu there, %.4f of it), largest share of the bound %.4f, "
+         "%llu above the bound\n",
+         (unsigned long long)dram.max_disturbance(), (unsigned long long)dram.max_disturbance_bound(),
+         dram.max_disturbance_bound() ? double(dram.max_disturbance()) / double(dram.max_disturbance_bound()) : 0.0,
+         dram.max_disturbance_ratio(), (unsigned long long)dram.disturbance_violations());
+  for (int pc = 0; pc < kNumPc; pc++) {
+    printf("RH PC%d: %llu ACTs counted, RFM predicted %llu, seen %llu, overflow events %llu\n", pc,
+           (unsigned long long)tracker_->activates_counted(pc), (unsigned long long)tracker_->rfm_predicted(pc),
+           (unsigned long long)tracker_->rfm_seen(pc), (unsigned long long)tracker_->overflow_events(pc));
+  }
 }
 
 }  // namespace sbm

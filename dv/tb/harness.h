@@ -105,7 +105,12 @@ class Harness {
 
   // Row-hammer registers. set_row_hammer keeps a wanted set that every init() writes, after each
   // reset too, where it differs from what the registers hold. program_row_hammer writes it now.
-  void set_row_hammer(const RowHammerConfig& config) { rh_wanted_ = config; }
+  void set_row_hammer(const RowHammerConfig& config) {
+    rh_wanted_ = config;
+    mitigations_expected_ = true;
+  }
+  // Without this (or set_row_hammer) any mitigation or overflow fails the test at its end
+  void set_mitigations_expected(bool value) { mitigations_expected_ = value; }
   void program_row_hammer(const RowHammerConfig& config);
   const RowHammerConfig& row_hammer() const { return rh_; }   // as reset and written since
   const RowHammerConfig& row_hammer_wanted() const { return rh_wanted_; }
@@ -133,8 +138,9 @@ class Harness {
   bool ecc_en() const { return ecc_en_; }   // ECC_CTRL.EN as reset and written since
   bool irq();
 
-  // End-of-test checks of the harness itself, called after Test::finish
+  // End-of-test checks of the harness itself, called after Test::finish, and the summary lines
   void finish();
+  void report() const;
 
   // Test-plan cover points, written with +cover_file=PATH
   bool write_cover(const std::string& path) const;
@@ -164,7 +170,7 @@ class Harness {
   bool default_table() const;
   void follow_ecc_bit();
   void follow_register_write(uint32_t addr, uint32_t data);
-  bool expected_slverr(uint32_t addr, uint32_t data) const;
+  bool follow_row_hammer_write(uint32_t addr, uint32_t data);
   void configure_models();
   void drive_reset_inputs();
   void drive_inputs();
@@ -208,6 +214,8 @@ class Harness {
   bool init_auto_start_ = false;
   bool ecc_enable_ = false;
   bool ecc_en_ = false;
+  bool ecc_irq_enabled_ = false;  // an ECC interrupt enable written since reset
+  bool mitigations_expected_ = false;
   unsigned errors_ = 0;
   unsigned error_limit_ = 50;
   uint64_t assertion_errors_ = 0;

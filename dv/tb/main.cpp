@@ -50,10 +50,12 @@ int main(int argc, char** argv) {
       harness.step();
     }
     test->finish(harness);
+    harness.finish();
   } catch (const TestAbort& abort) {
     abort_reason = abort.reason;
   }
 
+  harness.report();
   const DramModel& dram = harness.dram();
   for (const auto& rule : dram.rule_counts()) {
     printf("DRAM rule %-16s %llu violations\n", rule.first.c_str(), (unsigned long long)rule.second);

@@ -113,7 +113,7 @@ class RowHammerTracker {
   bool started_ = false;
   uint64_t start_ = 0;
   int delay_ = 2;
-  uint64_t window_cycles_times_4_ = 0;   // W * tREFI in CK
+  uint64_t window_ck_ = 1;               // W * tREFI
   uint64_t window_ = 1;
   uint64_t last_cycle_ = 0;
 
@@ -133,7 +133,11 @@ class RowHammerTracker {
   std::vector<uint64_t> clears_;                 // CTRL.CNT_CLEAR writes
   std::vector<Interval> freezes_;                // CTRL.CNT_FREEZE set
   std::vector<uint64_t> status_clears_[kNumPc];  // RH_STATUS writes of 1
-  std::vector<std::pair<uint64_t, bool>> irq_enables_;   // OVF_IRQ_EN changes
+  struct Change {
+    uint64_t cycle;
+    bool value;
+  };
+  std::vector<Change> irq_enables_;              // OVF_IRQ_EN changes since reset
   std::deque<Read> reads_;
   struct IrqSample {
     uint64_t cycle;
