@@ -222,8 +222,8 @@ void RowHammerTracker::cycle(uint64_t cycle, bool init_start, bool irq, bool irq
   if (init_start && !started_) start(cycle);
   resolve_reads(cycle, false);
 
-  // The overflow term of irq is checked kSlack cycles late, once every event that can explain the
-  // sample has been seen
+  // irq follows RH_STATUS and OVF_IRQ_EN one cycle later. A sample is checked kSlack cycles late,
+  // once every event that can explain it has been seen.
   irq_samples_.push_back(IrqSample{cycle, irq, irq_other_possible});
   while (!irq_samples_.empty() && irq_samples_.front().cycle + kSlack < cycle) {
     IrqSample sample = irq_samples_.front();
@@ -231,40 +231,43 @@ void RowHammerTracker::cycle(uint64_t cycle, bool init_start, bool irq, bool irq
     bool enable = false;
     bool changing = false;
     for (const auto& change : irq_enables_) {
-      if (change.cycle + kSlack < sample.cycle) enable = change.value;
-      else if (change.cycle <= sample.cycle + kSlack) changing = true;
+      if (change.cycle + 3 < sample.cycle) {
+        enable = change.value;
+      } else if (change.cycle <= sample.cycle + 1) {
+        changing = true;
+      }
     }
-    bool enable_certain = enable && !changing;
-    bool enable_possible = enable || changing;
     bool certain = false;
     bool possible = false;
     for (int pc = 0; pc < kNumPc; pc++) {
       bool pc_certain, pc_possible;
-      status_range(pc, sample.cycle, pc_certain, pc_possible);
+      status_range(pc, sample.cycle - 1, pc_certain, pc_possible);
       certain |= pc_certain;
       possible |= pc_possible;
     }
     irq_checks_++;
-    if (enable_certain && certain && !sample.irq) {
+    if (enable && !changing && certain && !sample.irq) {
       error(sample.cycle, "irq low with RH_CTRL.OVF_IRQ_EN and RH_STATUS.OVERFLOW set");
     }
-    if (sample.irq && !sample.other_possible && !(enable_possible && possible)) {
+    if (sample.irq && !sample.other_possible && !((enable || changing) && possible)) {
       error(sample.cycle, "irq high with no enabled overflow and no ECC interrupt enabled");
     }
   }
 }
 
 // REGISTERS
-// Every event carries the DFI cycle of its command (the triggering ACT for an overflow). A register
-// read in cycle a must give a value that the events up to some cycle within kSlack of a explain.
+// Every event carries the DFI cycle of its command (the triggering ACT for an overflow). A read is
+// checked against the range of values that the visibility of each event allows. A clearing write
+// in cycle w takes effect in w + 1, so an event stays when it is visible only after w and is lost
+// when it is visible only up to w.
 
 void RowHammerTracker::register_write(uint64_t cycle, uint32_t addr, uint32_t data) {
   if (addr == reg::kCtrl) {
-    if (data & reg::kCtrlCntClear) clears_.push_back(cycle);
+    if (data & reg::kCtrlCntClear) clears_.push_back(cycle + 1);
     bool freeze = data & reg::kCtrlCntFreeze;
     bool frozen = !freezes_.empty() && freezes_.back().to == ~uint64_t(0);
-    if (freeze && !frozen) freezes_.push_back(Interval{cycle, ~uint64_t(0)});
-    if (!freeze && frozen) freezes_.back().to = cycle;
+    if (freeze && !frozen) freezes_.push_back(Interval{cycle + 1, ~uint64_t(0)});
+    if (!freeze && frozen) freezes_.back().to = cycle + 1;
   }
   if (addr == reg::kRhStatus) {
     for (int pc = 0; pc < kNumPc; pc++) {
@@ -287,44 +290,47 @@ void RowHammerTracker::resolve_reads(uint64_t now, bool all) {
   }
 }
 
-bool RowHammerTracker::frozen_certainly(uint64_t stamp) const {
+// A counter clear lands in the cycle after the write and loses the events counted in that cycle
+bool RowHammerTracker::frozen_certainly(uint64_t stamp, Visibility visible) const {
   for (const auto& interval : freezes_) {
-    if (stamp > interval.from + kSlack && (interval.to == ~uint64_t(0) || stamp + kSlack < interval.to)) return true;
+    bool open = interval.to == ~uint64_t(0);
+    if (stamp >= interval.from + visible.early && (open || stamp + visible.late < interval.to)) return true;
   }
   return false;
 }
 
-bool RowHammerTracker::frozen_possibly(uint64_t stamp) const {
+bool RowHammerTracker::frozen_possibly(uint64_t stamp, Visibility visible) const {
   for (const auto& interval : freezes_) {
-    if (stamp + kSlack >= interval.from && (interval.to == ~uint64_t(0) || stamp <= interval.to + kSlack)) return true;
+    bool open = interval.to == ~uint64_t(0);
+    if (stamp + visible.late >= interval.from && (open || stamp <= interval.to + visible.early)) return true;
   }
   return false;
 }
 
-bool RowHammerTracker::counter_range(const std::vector<uint64_t>& stamps, uint64_t read_cycle, uint64_t& low,
-                                     uint64_t& high) const {
-  uint64_t clear = 0;
+void RowHammerTracker::counter_range(const std::vector<uint64_t>& stamps, Visibility visible, uint64_t read_cycle,
+                                     uint64_t& low, uint64_t& high) const {
   bool cleared = false;
-  for (uint64_t write : clears_) {
-    if (write < read_cycle) {
-      clear = write;
+  uint64_t clear = 0;
+  for (uint64_t at : clears_) {
+    if (at <= read_cycle) {
+      clear = at;
       cleared = true;
     }
   }
   low = 0;
   high = 0;
   for (uint64_t stamp : stamps) {
-    bool after_clear_certainly = !cleared || stamp > clear + kSlack;
-    bool after_clear_possibly = !cleared || stamp + kSlack >= clear;
-    if (stamp + kSlack <= read_cycle && after_clear_certainly && !frozen_possibly(stamp)) low++;
-    if (stamp <= read_cycle + kSlack && after_clear_possibly && !frozen_certainly(stamp)) high++;
+    bool kept_certainly = !cleared || stamp > clear + visible.early;
+    bool kept_possibly = !cleared || stamp + visible.late > clear;
+    if (stamp + visible.late <= read_cycle && kept_certainly && !frozen_possibly(stamp, visible)) low++;
+    if (stamp <= read_cycle + visible.early && kept_possibly && !frozen_certainly(stamp, visible)) high++;
   }
-  return true;
 }
 
 void RowHammerTracker::status_range(int pc, uint64_t read_cycle, bool& certain, bool& possible) const {
-  uint64_t clear = 0;
+  const Visibility visible = kOverflowVisible;
   bool cleared = false;
+  uint64_t clear = 0;
   for (uint64_t write : status_clears_[pc]) {
     if (write < read_cycle) {
       clear = write;
@@ -334,8 +340,8 @@ void RowHammerTracker::status_range(int pc, uint64_t read_cycle, bool& certain, 
   certain = false;
   possible = false;
   for (uint64_t stamp : overflow_stamps_[pc]) {
-    if (stamp + kSlack <= read_cycle && (!cleared || stamp > clear + kSlack)) certain = true;
-    if (stamp <= read_cycle + kSlack && (!cleared || stamp + kSlack >= clear)) possible = true;
+    if (stamp + visible.late <= read_cycle && (!cleared || stamp > clear + visible.early)) certain = true;
+    if (stamp <= read_cycle + visible.early && (!cleared || stamp + visible.late > clear)) possible = true;
   }
 }
 
@@ -358,7 +364,11 @@ void RowHammerTracker::check_read(const Read& read) {
   int pc = int((read.addr - reg::kCntRfm) / 8);
   bool rfm = (read.addr - reg::kCntRfm) % 8 == 0;
   uint64_t low, high;
-  counter_range(rfm ? rfm_stamps_[pc] : overflow_stamps_[pc], read.cycle, low, high);
+  if (rfm) {
+    counter_range(rfm_stamps_[pc], kRfmVisible, read.cycle, low, high);
+  } else {
+    counter_range(overflow_stamps_[pc], kOverflowVisible, read.cycle, low, high);
+  }
   if (read.data < low || read.data > high) {
     error(read.cycle, "%s[%d] read %u, predicted %llu%s%llu", rfm ? "CNT_RFM" : "CNT_RH_OVERFLOW", pc, read.data,
           (unsigned long long)low, low == high ? "" : " to ", low == high ? 0ull : (unsigned long long)high);

@@ -35,7 +35,16 @@ class RowHammerTracker {
   using Reporter = std::function<void(uint64_t cycle, const std::string& text)>;
 
   static constexpr int kEntries = 64;
-  static constexpr int kSlack = 6;   // cycles either side of a register read or irq sample
+  // An event is visible in the registers from kEarly cycles before its command is on the DFI to
+  // kLate cycles after it. An RFM is counted before it leaves, like an ACT, and an overflow is shown
+  // at most 6 cycles after its ACT, or one cycle before it with a command delay of 4.
+  struct Visibility {
+    uint64_t early;
+    uint64_t late;
+  };
+  static constexpr Visibility kRfmVisible = {4, 1};
+  static constexpr Visibility kOverflowVisible = {1, 6};
+  static constexpr uint64_t kSlack = 8;   // cycles after which a read or irq sample is checked
 
   RowHammerTracker();
 
@@ -100,10 +109,11 @@ class RowHammerTracker {
   void refresh_management(const DramCommand& command);
   void resolve_reads(uint64_t now, bool all);
   void check_read(const Read& read);
-  bool counter_range(const std::vector<uint64_t>& stamps, uint64_t read_cycle, uint64_t& low, uint64_t& high) const;
+  void counter_range(const std::vector<uint64_t>& stamps, Visibility visible, uint64_t read_cycle, uint64_t& low,
+                     uint64_t& high) const;
   void status_range(int pc, uint64_t read_cycle, bool& certain, bool& possible) const;
-  bool frozen_certainly(uint64_t stamp) const;
-  bool frozen_possibly(uint64_t stamp) const;
+  bool frozen_certainly(uint64_t stamp, Visibility visible) const;
+  bool frozen_possibly(uint64_t stamp, Visibility visible) const;
 
   Reporter error_;
   Reporter note_;
