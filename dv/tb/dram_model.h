@@ -41,7 +41,7 @@ struct DfiIn {
 // Row and column command encodings on the DFI
 enum RowCmd : uint8_t {
   kRowNop = 0, kRowAct = 1, kRowPre = 2, kRowPrea = 3, kRowRefPb = 4, kRowRefAb = 5, kRowMrs = 6,
-  kRowPde = 7, kRowPdx = 8, kRowSre = 9, kRowSrx = 10
+  kRowPde = 7, kRowPdx = 8, kRowSre = 9, kRowSrx = 10, kRowRfm = 11
 };
 enum ColCmd : uint8_t { kColNop = 0, kColRd = 1, kColWr = 2 };
 
@@ -66,6 +66,7 @@ class DramModel {
     uint64_t dfi_busy_phases = 0; // DFI phases with dfi_rddata_valid or dfi_wrdata_en high
     uint64_t refresh_per_bank = 0;
     uint64_t refresh_all_bank = 0;
+    uint64_t rfm = 0;
     uint64_t activates_bank[kNumBanks] = {};
     uint64_t hits_bank[kNumBanks] = {};     // columns that are not the first since the bank's ACT
   };
@@ -75,6 +76,8 @@ class DramModel {
   void configure(const Timing& timing, const RefreshConfig& refresh, const InitTable& table);
   const Timing& timing() const { return timing_; }
   const RefreshConfig& refresh() const { return refresh_; }
+  void configure_row_hammer(const RowHammerConfig& config) { row_hammer_ = config; }
+  const RowHammerConfig& row_hammer() const { return row_hammer_; }
   void set_reporter(Reporter reporter) { reporter_ = std::move(reporter); }
   void set_command_hook(CommandHook hook) { command_hook_ = std::move(hook); }
   void set_data_hook(DataHook hook) { data_hook_ = std::move(hook); }
@@ -122,6 +125,19 @@ class DramModel {
   int64_t max_refresh_debt() const { return max_debt_; }
   int64_t min_refresh_debt() const { return min_debt_; }
 
+  // Row disturbance: neighbour ACTs at distance 1 and 2 since each row's last refresh, checked
+  // against B(e) while RH_CTRL.EN is set
+  static constexpr int kBlastRadius = 2;
+  static constexpr int kRowsPerRefresh = 4;
+  uint64_t disturbance(int pc, int bank, int row) const;
+  uint64_t disturbance_bound(int64_t elapsed_ck) const;
+  int64_t last_refresh(int pc, int bank, int row) const;    // CK of the row's last refresh or DRAM reset
+  int refresh_counter(int pc, int bank) const { return channel_[pc].refresh_row[bank]; }
+  uint64_t max_disturbance() const { return max_disturbance_; }
+  uint64_t max_disturbance_bound() const { return max_disturbance_bound_; }   // B(e) at that count
+  double max_disturbance_ratio() const { return max_ratio_; }                // largest count / B(e)
+  uint64_t disturbance_violations() const { return disturbance_violations_; }
+
  private:
   enum class State { kIdle, kActive, kPrecharging, kRefreshing };
   enum class Power { kActive, kPowerDown, kSelfRefresh };
@@ -136,6 +152,7 @@ class DramModel {
     int64_t last_read = kNever;
     int64_t last_write_end = kNever;
     bool column_since_activate = false;
+    const char* busy_rule = "tRFC";   // rule of the Refreshing state
   };
 
   struct Pending {                 // a column's data on the bus
@@ -168,6 +185,12 @@ class DramModel {
     int64_t refreshes = 0;
     uint16_t round = 0;            // banks refreshed in the current per-bank round
     bool refresh_all_bank_cycle = false;
+    int refresh_row[kNumBanks] = {};   // next row of the refresh counter
+  };
+
+  struct Disturbance {
+    uint64_t count = 0;
+    int64_t since = 0;             // last refresh of the row
   };
 
   void report(uint64_t cycle, int64_t ck, int pc, const char* command, const char* rule,
@@ -189,11 +212,15 @@ class DramModel {
   void refresh_tick(uint64_t cycle, int64_t ck);
   void refresh_issued(uint64_t cycle, int64_t ck, int pc, int bank);
   int64_t refresh_interval() const;
+  void refresh_rows(int pc, int bank, int64_t ck);
+  void refresh_around(int pc, int bank, int row, int64_t ck);
+  void disturb(uint64_t cycle, int64_t ck, int pc, int bank, int row);
   uint64_t key(int pc, int bank, int row, int col) const;
 
   std::mt19937_64 rng_;
   Timing timing_;
   RefreshConfig refresh_;
+  RowHammerConfig row_hammer_;
   InitTable init_table_;
   Reporter reporter_;
   CommandHook command_hook_;
@@ -238,6 +265,15 @@ class DramModel {
   std::map<std::string, uint64_t> rule_counts_;
   int64_t max_debt_ = 0;
   int64_t min_debt_ = 0;
+
+  // Rows with a count, or refreshed by RFM since the refresh counter last passed them
+  std::unordered_map<int, Disturbance> disturbance_[kNumPc][kNumBanks];
+  std::vector<int64_t> counter_refresh_[kNumPc][kNumBanks];   // per group of four rows
+  int64_t dram_reset_ck_ = 0;
+  uint64_t max_disturbance_ = 0;
+  uint64_t max_disturbance_bound_ = 0;
+  double max_ratio_ = 0.0;
+  uint64_t disturbance_violations_ = 0;
 };
 
 }  // namespace sbm
