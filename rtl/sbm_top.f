@@ -4,6 +4,7 @@ rtl/sbm_ram_1r1w.sv
 rtl/sbm_regfile_2w2r.sv
 rtl/sbm_counters.sv
 rtl/sbm_ecc_regs.sv
+rtl/sbm_rh_regs.sv
 rtl/sbm_regs.sv
 rtl/sbm_init_power.sv
 rtl/sbm_ecc_encode.sv
@@ -31,5 +32,6 @@ rtl/sbm_sched_issue_pipe.sv
 rtl/sbm_sched_issue_decode.sv
 rtl/sbm_scheduler.sv
 rtl/sbm_refresh.sv
+rtl/sbm_rh_tracker.sv
 rtl/sbm_pc.sv
 rtl/sbm_top.sv
