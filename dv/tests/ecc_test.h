@@ -49,7 +49,8 @@ class EccTest : public CheckedTest {
   // The bound with ECC on counts RMW reads and scrub writes, and is checked where its assumptions hold
   void init_ecc(Harness& h) {
     init(h);
-    latency_.set_bound(kEccLatencyBound + uint64_t(h.dram().read_delay() + 3) / 4);
+    uint64_t bound = mitigation_bound_ ? mitigation_latency_bound(timing_, h.row_hammer().rfm, true) : kEccLatencyBound;
+    latency_.set_bound(bound + uint64_t(h.dram().read_delay() + 3) / 4);
   }
 
   // Data of one pseudo-channel and direction come in the order of their columns on the DFI

@@ -42,6 +42,32 @@ uint64_t command_delay(const Timing& timing) {
   return latency >= 8 ? 2 : latency >= 4 ? 3 : 4;
 }
 
+uint64_t mitigation_latency_bound(const Timing& timing, unsigned rfm, bool ecc) {
+  uint64_t hold = 4 * (kHoldDefault + 1) + 1;
+  uint64_t to_precharge = std::max<uint64_t>({hold, uint64_t(timing.wl) + 2 + timing.wr,
+                                              uint64_t(timing.ras) - std::min(timing.ras, timing.rcd), timing.rtp});
+  uint64_t service = timing.rcd + to_precharge + timing.rp;
+  uint64_t mitigation = std::max<uint64_t>(service, timing.rc) + rfm;
+  uint64_t slot = 4 + (timing.faw + 3) / 4;
+  uint64_t request = service + mitigation + slot;
+  uint64_t batch = 32 * request + timing.rtw + timing.wl + 2 + timing.wtr_l;
+  uint64_t refresh = service + timing.rfc_pb + timing.rp + mitigation + slot;
+  uint64_t reads = ecc ? 144 : 136;
+  uint64_t batches = ecc ? 19 : 11;
+  uint64_t fixed = reads * request + batches * batch + 16 * (mitigation + slot);
+
+  // Refreshes of the bank that fit in the wait, which the refreshes themselves lengthen
+  uint64_t refreshes = 0;
+  uint64_t wait = fixed;
+  for (;;) {
+    wait = fixed + refreshes * refresh;
+    uint64_t fit = (wait + timing.refi - 1) / timing.refi + 2;
+    if (fit <= refreshes) break;
+    refreshes = fit;
+  }
+  return 40 + 4 + (wait + 3) / 4 + (ecc ? 49 : 48);
+}
+
 Access read_access(uint8_t id, uint32_t addr, uint8_t len, uint8_t burst, uint8_t size) {
   Access access;
   access.address.id = id;
@@ -783,7 +809,8 @@ void CheckedTest::start(Harness& h) {
   latency_.attach(h);
   latency_.set_enabled(false);
   if (read_delay_ >= 0) h.dram().set_read_delay(read_delay_);
-  latency_.set_bound(kLatencyBound + uint64_t(h.dram().read_delay() + 3) / 4);
+  uint64_t bound = mitigation_bound_ ? mitigation_latency_bound(timing_, h.row_hammer_wanted().rfm, false) : kLatencyBound;
+  latency_.set_bound(bound + uint64_t(h.dram().read_delay() + 3) / 4);
 
   // The test name goes into the seed, so the variants of one seed see different disturbances
   uint64_t name_hash = 0xcbf29ce484222325ull;

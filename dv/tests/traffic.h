@@ -371,6 +371,7 @@ class CheckedTest : public Test, public Listener {
   Timing timing_ = Timing::defaults();
   RefreshConfig refresh_ = RefreshConfig::defaults();
   int read_delay_ = -1;          // PHY delay D, negative for a random one per reset
+  bool mitigation_bound_ = false;   // reads checked against the bound with mitigations
   bool drain_at_end_ = true;
 
  private:
@@ -400,8 +401,28 @@ class Disturbed : public Base {
   Disturbed() { this->disturbances_ = kDisturbances; }
 };
 
+// Test variant with the row-hammer protection at a small threshold and window, so that mitigations
+// meet the traffic of the test. Every initialization of the test, after its resets too, programs them.
+template <class Base, unsigned kThreshold, unsigned kWindow>
+class RowHammered : public Base {
+ public:
+  void start(Harness& h) override {
+    RowHammerConfig config;
+    config.threshold = kThreshold;
+    config.window = kWindow;
+    h.set_row_hammer(config);
+    this->mitigation_bound_ = true;
+    Base::start(h);
+  }
+};
+
 // Latency bound of the specification, checked where its assumptions hold
 constexpr uint64_t kLatencyBound = 14673;
 constexpr uint64_t kSelfRefreshBound = 4200;
+constexpr uint64_t kSelfRefreshMitigationBound = 19200;
+
+// Read latency bound with the row-hammer protection on, for a timing set and tRFM, with T and W
+// inside the sizing rule. At the reset values it is 66,330 cycles, or 100,891 with ECC on.
+uint64_t mitigation_latency_bound(const Timing& timing, unsigned rfm, bool ecc);
 
 }  // namespace sbm
