@@ -19,6 +19,11 @@ class TargetTest : public CheckedTest {
   }
   uint64_t budget() const override { return 600000; }
 
+  void on_dram_cmd(const DramCommand& command) override {
+    CheckedTest::on_dram_cmd(command);
+    if (command.op == DramOp::kRfm) rfms_++;
+  }
+
  protected:
   struct Window {
     uint64_t busy = 0;
@@ -75,12 +80,32 @@ class TargetTest : public CheckedTest {
     window.read_beats = traffic_.read_beats_done() - reads;
     window.write_beats = traffic_.write_beats_done() - writes;
     traffic_.stop();
+    mitigations(h, mode == reg::kModeClosed ? "closed mode" : mode == reg::kModeOpen ? "open mode" : "adaptive mode");
     return window;
+  }
+
+  // The workloads run with the row-hammer protection at its reset values, where none of them comes
+  // near the threshold
+  void mitigations(Harness& h, const char* run) {
+    const RowHammerConfig& config = h.row_hammer();
+    uint32_t counted[kNumPc];
+    for (int pc = 0; pc < kNumPc; pc++) counted[pc] = h.apb_read(reg::cnt_rfm(pc));
+    h.note("row-hammer protection %s (T %u, W %u): %llu RFMs on the DFI in the %s run, CNT_RFM %u and %u, "
+           "required 0", config.enable ? "on" : "off", config.threshold, config.window,
+           (unsigned long long)(rfms_ - rfms_before_), run, counted[0], counted[1]);
+    expect(h, config.enable && config.threshold == reg::kRhThresholdReset && config.window == reg::kRhWindowReset,
+           "the %s run did not have the protection at its reset values", run);
+    expect(h, rfms_ == rfms_before_ && counted[0] == 0 && counted[1] == 0,
+           "the %s run sent %llu RFMs (CNT_RFM %u and %u), required 0", run,
+           (unsigned long long)(rfms_ - rfms_before_), counted[0], counted[1]);
+    rfms_before_ = rfms_;
   }
 
   uint64_t first_ = 0;
   uint64_t last_ar_ = 0;
   int runs_ = 0;
+  uint64_t rfms_ = 0;
+  uint64_t rfms_before_ = 0;
   AddressMap map_ = AddressMap::defaults();
 };
 
@@ -341,6 +366,7 @@ class BypassLimit : public TargetTest {
       bypass_.watch_port(3);
       bypass_.set_limit(limit);
       separated(h, bank, row, limit);
+      mitigations(h, "bypass limit");
     }
   }
 
