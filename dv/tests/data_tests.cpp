@@ -863,5 +863,23 @@ SBM_REGISTER_TEST("fwd_credit_long_rl_stress", FwdCreditLongRlStress);
 using ResetMidTrafficStress = Disturbed<ResetMidTraffic, kErrors | kBackpressure | kRegisterWrites>;
 SBM_REGISTER_TEST("reset_mid_traffic_stress", ResetMidTrafficStress);
 
+// ROW-HAMMER VARIANTS
+// T 4 and a window of 2 tREFI meet the sizing rule, and the rows of the shared pools still reach T,
+// so mitigations meet every kind of traffic, the disturbances included.
+using RhRandomMix = RowHammered<RandomMix, 4, 2>;
+SBM_REGISTER_TEST("rh_random_mix", RhRandomMix);
+
+using RhRandomMixStress = RowHammered<RandomMixStress, 4, 2>;
+SBM_REGISTER_TEST("rh_random_mix_stress", RhRandomMixStress);
+
+using RhBackpressureStress = RowHammered<BackpressureStress, 4, 2>;
+SBM_REGISTER_TEST("rh_backpressure_stress", RhBackpressureStress);
+
+using RhLocalityStress = RowHammered<LocalityStress, 4, 2>;
+SBM_REGISTER_TEST("rh_locality_stress", RhLocalityStress);
+
+using RhQosUrgentMixStress = RowHammered<QosUrgentMixStress, 4, 2>;
+SBM_REGISTER_TEST("rh_qos_urgent_mix_stress", RhQosUrgentMixStress);
+
 }  // namespace
 }  // namespace sbm

@@ -600,5 +600,12 @@ class EccScrubRandomMix : public EccRmwRandomMix {
 };
 SBM_REGISTER_TEST("ecc_scrub_random_mix", EccScrubRandomMix);
 
+// Row-hammer variants, with RMW reads, scrubs and their ACTs counted like host ACTs
+using RhEccScrubRandomMix = RowHammered<EccScrubRandomMix, 4, 2>;
+SBM_REGISTER_TEST("rh_ecc_scrub_random_mix", RhEccScrubRandomMix);
+
+using RhEccRmwRandomMixStress = RowHammered<EccRmwRandomMixStress, 4, 2>;
+SBM_REGISTER_TEST("rh_ecc_rmw_random_mix_stress", RhEccRmwRandomMixStress);
+
 }  // namespace
 }  // namespace sbm
