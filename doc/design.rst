@@ -40,7 +40,8 @@ Unit                        Instances  Owns
 ``sbm_init_power``          1          Init table, power-down, self-refresh
 ``sbm_regs``                1          APB4 registers
 ``sbm_counters``            1          Event and cycle counters behind the registers
-``sbm_ecc_regs``            1          ECC control, status, log, injection and interrupt
+``sbm_ecc_regs``            1          ECC control, status, log and injection, and the ECC interrupt term
+``sbm_rh_regs``             1          Row-hammer control, threshold, window and overflow status
 ``sbm_ecc_wrdata``          2          Check bits on the mask lanes of a pseudo-channel's write data
 ``sbm_ecc_encode``          32         Check bits of one 64-bit word (16 inside the decoders)
 ``sbm_ecc_decode``          16         Syndrome, correction and detection of one word
@@ -842,11 +843,14 @@ pseudo-channel. The hold of an entry stops new columns and ACTs only, so the PRE
 mitigation go on during the close like refresh work. ``sbm_top`` drives the ``dfi_init_start``
 level into ``init_start`` of both pseudo-channels.
 
-``sbm_regs`` holds RH_CTRL, RH_THRESHOLD, RH_WINDOW and RH_STATUS and drives ``cfg.rh_enable``,
+``sbm_rh_regs`` sits inside ``sbm_regs`` beside ``sbm_ecc_regs``. It holds RH_CTRL, RH_THRESHOLD,
+RH_WINDOW and RH_STATUS and drives ``cfg.rh_enable``,
 ``cfg.rh_threshold``, ``cfg.rh_window`` and ``timing.rfm`` (TIMING[23]). The range checks of
 RH_THRESHOLD and RH_WINDOW are made on the whole 32-bit write value, before the field is cut to its
 width, so a value with high bits set is refused and not truncated. EN follows the ECC pattern
 (PSLVERR after INIT_STARTED only when the write would change it), and OVF_IRQ_EN is never locked.
-The overflow events set the sticky bits of RH_STATUS, and ``irq`` ORs the enabled bits with the ECC
-terms one cycle later. ``sbm_counters`` counts ``pc_events.rfm`` and ``pc_events.rh_overflow`` into
+The overflow events set the sticky bits of RH_STATUS two cycles after their ``pc_events`` cycle,
+and an event in the cycle of a clearing write keeps its bit set. ``irq`` is one flop in
+``sbm_regs`` that takes the ECC term of ``sbm_ecc_regs`` OR the enabled overflow bits, so it
+follows both one cycle later. ``sbm_counters`` counts ``pc_events.rfm`` and ``pc_events.rh_overflow`` into
 CNT_RFM and CNT_RH_OVERFLOW, registered once like its other events.
