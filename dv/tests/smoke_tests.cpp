@@ -99,6 +99,7 @@ class RegisterReset : public Test {
     expect(h, reg::kPower, reg::power(true, 256));
     Timing defaults = Timing::defaults();
     for (int index = 0; index < Timing::kCount; index++) expect(h, reg::kTiming + 4 * index, defaults.at(index));
+    expect(h, reg::kTimingRfm, defaults.rfm);
     AddressMap map = AddressMap::defaults();
     for (int word = 0; word < 7; word++) {
       uint32_t value = 0;
@@ -117,7 +118,7 @@ class RegisterReset : public Test {
     }
 
     // Unmapped addresses give PSLVERR and read 0
-    for (uint32_t addr : {0x00cu, 0x09cu, 0x0bcu, 0x230u, 0x23cu, 0xffcu}) {
+    for (uint32_t addr : {0x00cu, 0x0a0u, 0x0bcu, 0x230u, 0x23cu, 0x2a0u, 0xffcu}) {
       uint32_t data = 0;
       if (!h.apb_read(addr, data)) h.error("read of unmapped 0x%03x without PSLVERR", addr);
       if (data) h.error("read of unmapped 0x%03x returned 0x%x", addr, data);
