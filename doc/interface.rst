@@ -1040,7 +1040,9 @@ guard of the reference document (section "Prevention of starvation"). Each bypas
 bank that becomes bypass-limited is counted (CNT_BYPASS, CNT_DISABLE).
 
 A bank whose refresh is urgent is treated the same way as a bypass-limited bank, so a run of hits
-cannot hold a page open past the refresh limit. Refresh of a bank clears the hits of that bank.
+cannot hold a page open past the refresh limit. In open mode no column to it issues until it has
+been closed, because hits that issue in every cycle would leave no gap for its PRE. Refresh of a
+bank clears the hits of that bank.
 
 A column's bypasses are counted when it issues, in the cycle after it is chosen, so the column
 chosen in cycle t does not yet see the bypasses of the column chosen in cycle t-1. To keep the bound
@@ -1549,7 +1551,8 @@ takes no ACT. A bank therefore owes at most one mitigation at a time. The contro
 a bank whose refresh is urgent, in every policy mode:
 
 - For the page policy the bank is refresh-urgent, so no new hit to it issues, a hold of it runs
-  out at once, and the next column to it carries auto-precharge except in open mode.
+  out at once, and the next column to it carries auto-precharge. In open mode no column to it
+  issues until the PRE has closed it.
 - A PRE closes the bank as soon as tRAS, tRTP and tWR allow. It does not wait for the column of the
   request whose ACT owed the mitigation, which may then need another ACT.
 - The RFM follows once the bank is Idle, tRC after its last ACT, and as tRRD_S, tRRD_L and tFAW

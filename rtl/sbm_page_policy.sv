@@ -282,6 +282,12 @@ module sbm_page_policy
   // A hit is blocked when an older entry of its bank waits for another row and has reached the
   // limit, or waits at all on a refresh-urgent bank. It is near-blocked when an older waiting
   // entry is one bypass short and the column of the issue registers takes that entry to the limit.
+  // Open mode blocks every hit of a refresh-urgent bank, because hits in every cycle would leave
+  // no gap for the PRE that closes it there.
+  logic urgent_stops_all;
+
+  assign urgent_stops_all = cfg.policy_mode == POLICY_OPEN;
+
   entry_mask_t [NUM_BANKS-1:0] limit_stopped;  // an older waiting entry at the limit is queued
   entry_mask_t [NUM_BANKS-1:0] near_stopped;  // an older waiting entry one short of it is queued
   entry_mask_t [NUM_BANKS-1:0] waiting_before;  // an older waiting entry is queued
@@ -302,10 +308,11 @@ module sbm_page_policy
         waiting & cur_near_limit
     ) << 1) & {QUEUE_DEPTH{near_inflight[b]}};
     assign waiting_before[b] = prefix_or(waiting) << 1;
-    assign stopped[b] = limit_stopped[b] | (waiting_before[b] & {QUEUE_DEPTH{refresh_urgent[b]}});
+    assign stopped[b] = limit_stopped[b] | ((waiting_before[b] | {QUEUE_DEPTH{urgent_stops_all}}) &
+                                            {QUEUE_DEPTH{refresh_urgent[b]}});
 
     assign open_hit_limit = |(bank_hits & ~limit_stopped[b]);
-    assign open_hit_urgent = |(bank_hits & ~limit_stopped[b] & ~waiting_before[b]);
+    assign open_hit_urgent = |(bank_hits & ~stopped[b]);
     assign open_hit[b] = refresh_urgent[b] ? open_hit_urgent : open_hit_limit;
     assign cur_waiting[b] = |waiting;
   end
