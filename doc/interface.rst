@@ -1209,6 +1209,13 @@ SRE and the restart after SRX. The refresh fields are meant to be written before
 while SR_ACTIVE is set. A write at any other time is accepted, but its effect on the schedule is not
 specified and no test does it.
 
+With RH_CTRL.EN set, an RFM chosen just before a refresh turns urgent can keep the target bank
+Refreshing for tRFM, and the refresh then also waits for tFAW. An urgent refresh has one interval
+before the debt passes the limit when POSTPONE_LIMIT is 1, and two intervals otherwise. The debt
+bound is therefore only specified, and only tested, when tRFM + tFAW + 16 CK fits in that time (I or
+2 x I, I = tREFI/16 in per-bank mode and tREFI in all-bank mode). The default set needs 270 CK
+and has 702 CK.
+
 Initialization
 --------------
 
