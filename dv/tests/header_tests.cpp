@@ -31,9 +31,9 @@ uint32_t bits(unsigned lsb, unsigned width) {
 }
 
 // Register table values, each read off the specification
-constexpr uint32_t kTimingReset[23] = {20, 20, 48, 68, 4, 6, 24, 2, 4, 4, 12, 8, 24, 24, 8, 20, 5616, 504, 230, 12,
-                                       520, 8, 12};
-constexpr unsigned kTimingBits[23] = {8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 16, 10, 10, 8, 10, 8, 8};
+constexpr uint32_t kTimingReset[24] = {20, 20, 48, 68, 4, 6, 24, 2, 4, 4, 12, 8, 24, 24, 8, 20, 5616, 504, 230, 12,
+                                       520, 8, 12, 230};
+constexpr unsigned kTimingBits[24] = {8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 16, 10, 10, 8, 10, 8, 8, 10};
 constexpr uint32_t kMapSelReset[7] = {0x08070600, 0x03020109, 0x0B0A0504, 0x0F0E0D0C, 0x13121110, 0x17161514,
                                       0x00000018};
 constexpr uint32_t kMapHashReset[4] = {0, 0x7fff, 0, 0};
@@ -73,7 +73,7 @@ std::vector<Field> register_table() {
   add("REFRESH.PULLIN_LIMIT", 0x024, 16, 5, 4, Access::kRw, SBM_REFRESH, SBM_REFRESH_PULLIN_MASK);
   add("POWER.PD_ENABLE", 0x028, 0, 1, 1, Access::kRw, SBM_POWER, SBM_POWER_PD_ENABLE);
   add("POWER.PD_IDLE", 0x028, 16, 16, 256, Access::kRw, SBM_POWER, SBM_POWER_PD_IDLE_MASK);
-  for (unsigned i = 0; i < 23; i++) {
+  for (unsigned i = 0; i < 24; i++) {
     add("TIMING[" + std::to_string(i) + "].VALUE", 0x040 + 4 * i, 0, kTimingBits[i], kTimingReset[i], Access::kRw,
         SBM_TIMING(i), bits(0, kTimingBits[i]));
   }
@@ -121,6 +121,15 @@ std::vector<Field> register_table() {
   add("ECC_INJECT.WORD", 0x250, 8, 2, 0, Access::kRw, SBM_ECC_INJECT, SBM_ECC_INJECT_WORD_MASK);
   add("ECC_INJECT.PC", 0x250, 12, 1, 0, Access::kRw, SBM_ECC_INJECT, SBM_ECC_INJECT_PC);
   add("ECC_INJECT.ARM", 0x250, 16, 1, 0, Access::kRw, SBM_ECC_INJECT, SBM_ECC_INJECT_ARM);
+  // Row-hammer registers
+  add("RH_CTRL.EN", 0x280, 0, 1, 1, Access::kRw, SBM_RH_CTRL, SBM_RH_CTRL_EN);
+  add("RH_CTRL.OVF_IRQ_EN", 0x280, 4, 1, 0, Access::kRw, SBM_RH_CTRL, SBM_RH_CTRL_OVF_IRQ_EN);
+  add("RH_THRESHOLD.T", 0x284, 0, 14, 10500, Access::kRw, SBM_RH_THRESHOLD, SBM_RH_THRESHOLD_MASK);
+  add("RH_WINDOW.W", 0x288, 0, 16, 8192, Access::kRw, SBM_RH_WINDOW, SBM_RH_WINDOW_MASK);
+  for (unsigned c = 0; c < 2; c++) {
+    add("RH_STATUS.OVERFLOW[" + std::to_string(c) + "]", 0x28c, c, 1, 0, Access::kW1c, SBM_RH_STATUS,
+        SBM_RH_STATUS_OVERFLOW(c));
+  }
   return table;
 }
 
@@ -141,6 +150,8 @@ std::vector<Counter> counter_table() {
     table.push_back({"CNT_ECC_CE" + pc, 0x260 + 16 * c, SBM_CNT_ECC_CE(c)});
     table.push_back({"CNT_ECC_UE" + pc, 0x264 + 16 * c, SBM_CNT_ECC_UE(c)});
     table.push_back({"CNT_HOLD_PRE" + pc, 0x21c + 16 * c, SBM_CNT_HOLD_PRE(c)});
+    table.push_back({"CNT_RFM" + pc, 0x290 + 8 * c, SBM_CNT_RFM(c)});
+    table.push_back({"CNT_RH_OVERFLOW" + pc, 0x294 + 8 * c, SBM_CNT_RH_OVERFLOW(c)});
     for (unsigned b = 0; b < 16; b++) {
       std::string index = "[" + std::to_string(c) + "][" + std::to_string(b) + "]";
       table.push_back({"CNT_ACT" + index, 0x400 + 64 * c + 4 * b, SBM_CNT_ACT(c, b)});
@@ -251,12 +262,18 @@ class RegHeader : public CheckedTest {
     const unsigned timing_index[] = {SBM_T_RCD,   SBM_T_RP,    SBM_T_RAS,   SBM_T_RC,    SBM_T_RRD_S, SBM_T_RRD_L,
                                      SBM_T_FAW,   SBM_T_CCD_S, SBM_T_CCD_L, SBM_T_WTR_S, SBM_T_WTR_L, SBM_T_RTP,
                                      SBM_T_WR,    SBM_T_RL,    SBM_T_WL,    SBM_T_RTW,   SBM_T_REFI,  SBM_T_RFCAB,
-                                     SBM_T_RFCPB, SBM_T_XP,    SBM_T_XS,    SBM_T_CKE,   SBM_T_MRD};
-    for (unsigned i = 0; i < 23; i++) {
+                                     SBM_T_RFCPB, SBM_T_XP,    SBM_T_XS,    SBM_T_CKE,   SBM_T_MRD,
+                                     SBM_T_RFM};
+    for (unsigned i = 0; i < 24; i++) {
       expect(h, timing_index[i] == i, "timing parameter %u of the default set is index %u in the header", i,
              timing_index[i]);
     }
-    expect(h, SBM_NUM_TIMING == 23, "SBM_NUM_TIMING is %u", unsigned(SBM_NUM_TIMING));
+    expect(h, SBM_NUM_TIMING == 24, "SBM_NUM_TIMING is %u", unsigned(SBM_NUM_TIMING));
+    expect(h, SBM_RH_ENTRIES == 64 && SBM_RH_THRESHOLD_MIN == 2 && SBM_RH_THRESHOLD_DEFAULT == 10500 &&
+                  SBM_RH_WINDOW_DEFAULT == 8192,
+           "row-hammer sizes %u entries, threshold minimum %u and default %u, window default %u",
+           unsigned(SBM_RH_ENTRIES), unsigned(SBM_RH_THRESHOLD_MIN), unsigned(SBM_RH_THRESHOLD_DEFAULT),
+           unsigned(SBM_RH_WINDOW_DEFAULT));
     expect(h, SBM_MAP_SEL_WORDS == 7 && SBM_MAP_FIELDS == 25 && SBM_MAP_SEL_MAX == 24,
            "map sizes %u words, %u fields, largest select %u", unsigned(SBM_MAP_SEL_WORDS), unsigned(SBM_MAP_FIELDS),
            unsigned(SBM_MAP_SEL_MAX));
