@@ -22,6 +22,7 @@ module sbm_scheduler_chk
     input bank_mask_t   [COL_SLOTS-1:0]             col_bank_q,
     input logic         [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q,
     input bank_mask_t                               row_settle_q,
+    input logic                                     activate_q,
     input bank_mask_t                               event_act_q,
     input logic                                     event_rfm_q,
     input bank_mask_t                               pre_ok,
@@ -378,6 +379,9 @@ module sbm_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n) col_group_q == col_group_expect);
   row_settle_decode :
   assert property (@(posedge clk) disable iff (!rst_n) row_settle_q == row_settle_expect);
+  activate_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      activate_q == (row_issue_q.cmd inside {ROW_ACT, ROW_REFPB, ROW_RFM}));
 
   // EVENT COPY OF THE ISSUE REGISTERS
   logic       [COL_SLOTS-1:0] dram_expect;
@@ -487,6 +491,7 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .col_bank_q       (u_issue_decode.col_bank_q),
     .col_group_q      (u_issue_decode.col_group_q),
     .row_settle_q     (u_issue_decode.row_settle_q),
+    .activate_q       (u_issue_decode.activate_q),
     .event_act_q      (u_issue_decode.event_act_q),
     .event_rfm_q      (u_issue_decode.event_rfm_q),
     .pre_ok           (pre_ok),
