@@ -155,6 +155,7 @@ module pc_timing_agent
           ROW_PREA:  kind = CMD_PREA;
           ROW_REFPB: kind = CMD_REFPB;
           ROW_REFAB: kind = CMD_REFAB;
+          ROW_RFM:   kind = CMD_RFM;
           default: begin
             fail($sformatf("row command %s from the pseudo-channel", pc_row_cmd.cmd.name()));
             kind = CMD_ACT;

@@ -325,6 +325,34 @@ module tb_pc_timing;
     wait_drained(DRAIN_LIMIT);
   endtask
 
+  // Hammering at a threshold of three with tRRD_S and tRRD_L at one CK and per-bank refresh
+  // running, so an RFM, a due REFPB and ACTs to other banks meet in adjacent cycles.
+  task automatic case_row_hammer();
+    cfg_t c;
+    c = default_cfg();
+    c.timing.rrd_s = T_W'(1);
+    c.timing.rrd_l = T_W'(1);
+    c.timing.faw = T_W'(4);
+    c.timing.rfm = TLONG_W'($urandom_range(20, 300));
+    c.timing.refi = TREFI_W'(1600);
+    c.rh_enable = 1'b1;
+    c.rh_threshold = RH_COUNT_W'(3);
+    c.rh_window = '1;
+    begin_case("row_hammer", c, 1);
+    for (int i = 0; i < 600; i++) begin
+      int bank;
+      bank = (i % 4 == 3) ? $urandom_range(15) : i % 3;
+      u_pc0.push_read(bank, $urandom_range(3), $urandom_range(31));
+      u_pc1.push_read(bank + 4, $urandom_range(3), $urandom_range(31));
+    end
+    wait_drained(DRAIN_LIMIT);
+    check(count_kind(u_pc0.log, CMD_RFM, -1) > 0 && count_kind(u_pc1.log, CMD_RFM, -1) > 0,
+          "no RFM in the hammer case");
+    $display("row_hammer: %0d RFMs and %0d REFPBs in pc0, %0d RFMs in pc1",
+             count_kind(u_pc0.log, CMD_RFM, -1), count_kind(u_pc0.log, CMD_REFPB, -1),
+             count_kind(u_pc1.log, CMD_RFM, -1));
+  endtask
+
   int seed;
 
   initial begin
@@ -343,6 +371,7 @@ module tb_pc_timing;
     case_refresh_mid_run();
     case_all_bank();
     for (int i = 0; i < 3; i++) case_random(i);
+    case_row_hammer();
 
     checks += u_pc0.checks + u_pc1.checks;
     errors += u_pc0.errors + u_pc1.errors;
