@@ -275,9 +275,19 @@ module sbm_scheduler_chk
       row_issue_d.bank == rfm_bank)
       |-> !(dram_pick[0] && col_issue_d[0].bank == row_issue_d.bank) &&
       !(dram_pick[1] && col_issue_d[1].bank == row_issue_d.bank));
+  logic rfm_pre_q;  // the issue register holds the PRE of an owed mitigation
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_pre_q <= 1'b0;
+    end else begin
+      rfm_pre_q <= row_issue_d.cmd == ROW_PRE && rfm_pre_ready && row_issue_d.bank == rfm_bank;
+    end
+  end
+
   column_after_rfm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_issue_q.cmd == ROW_RFM
+      row_issue_q.cmd == ROW_RFM || rfm_pre_q
       |-> !(dram_pick[0] && col_issue_d[0].bank == row_issue_q.bank) &&
       !(dram_pick[1] && col_issue_d[1].bank == row_issue_q.bank));
 
