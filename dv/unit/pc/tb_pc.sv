@@ -1452,8 +1452,9 @@ module tb_pc;
     finish_scenario();
   endtask
 
-  // Two banks hammered at a threshold of four among random traffic, with refresh running. Each
-  // owed RFM must reach the DRAM before the next ACT to its bank, and the model predicts every one.
+  // Two banks hammered at a threshold of four among random traffic, with refresh running, one of
+  // them with runs of hits that meet the mitigation. Each owed RFM must reach the DRAM before the
+  // next ACT to its bank, and the model predicts every one.
   task automatic test_row_hammer(input bit all_bank);
     cfg = default_cfg();
     cfg.rh_enable = 1'b1;
@@ -1466,7 +1467,7 @@ module tb_pc;
     enable_refresh();
     for (int round = 0; round < 160; round++) begin
       void'(add_read(round % NUM_PORTS, 3, 10 + 2 * (round % 3), round % 32));
-      void'(add_read((round + 1) % NUM_PORTS, 9, 20 + round % 2, round % 32));
+      for (int k = 0; k < 4; k++) void'(add_read(k, 9, 20 + round % 2, (round + k) % 32));
       if (round % 5 == 0) void'(add_write(12, 30 + round % 4, round % 32, 1'b1));
       if (round % 3 == 0) begin
         void'(add_read((round + 2) % NUM_PORTS, $urandom_range(0, NUM_BANKS - 1),
