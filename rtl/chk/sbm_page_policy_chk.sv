@@ -223,8 +223,9 @@ module sbm_page_policy_chk
   bank_mask_t                    ref_pre_want;
   logic        [QUEUE_DEPTH-1:0] cur_valid;
 
+  // Open mode stops every entry of a refresh-urgent bank
   always_comb begin
-    ref_stop = '0;
+    ref_stop = (cfg.policy_mode == POLICY_OPEN) ? refresh_urgent : '0;
     ref_near = '0;
     ref_unblocked_hit = '0;
     ref_waiting = '0;

@@ -22,6 +22,7 @@ module sbm_scheduler_chk
     input bank_mask_t   [COL_SLOTS-1:0]             col_bank_q,
     input logic         [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q,
     input bank_mask_t                               row_settle_q,
+    input logic                                     activate_q,
     input bank_mask_t                               event_act_q,
     input logic                                     event_rfm_q,
     input bank_mask_t                               pre_ok,
@@ -274,9 +275,19 @@ module sbm_scheduler_chk
       row_issue_d.bank == rfm_bank)
       |-> !(dram_pick[0] && col_issue_d[0].bank == row_issue_d.bank) &&
       !(dram_pick[1] && col_issue_d[1].bank == row_issue_d.bank));
+  logic rfm_pre_q;  // the issue register holds the PRE of an owed mitigation
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_pre_q <= 1'b0;
+    end else begin
+      rfm_pre_q <= row_issue_d.cmd == ROW_PRE && rfm_pre_ready && row_issue_d.bank == rfm_bank;
+    end
+  end
+
   column_after_rfm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_issue_q.cmd == ROW_RFM
+      row_issue_q.cmd == ROW_RFM || rfm_pre_q
       |-> !(dram_pick[0] && col_issue_d[0].bank == row_issue_q.bank) &&
       !(dram_pick[1] && col_issue_d[1].bank == row_issue_q.bank));
 
@@ -378,6 +389,9 @@ module sbm_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n) col_group_q == col_group_expect);
   row_settle_decode :
   assert property (@(posedge clk) disable iff (!rst_n) row_settle_q == row_settle_expect);
+  activate_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      activate_q == (row_issue_q.cmd inside {ROW_ACT, ROW_REFPB, ROW_RFM}));
 
   // EVENT COPY OF THE ISSUE REGISTERS
   logic       [COL_SLOTS-1:0] dram_expect;
@@ -487,6 +501,7 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .col_bank_q       (u_issue_decode.col_bank_q),
     .col_group_q      (u_issue_decode.col_group_q),
     .row_settle_q     (u_issue_decode.row_settle_q),
+    .activate_q       (u_issue_decode.activate_q),
     .event_act_q      (u_issue_decode.event_act_q),
     .event_rfm_q      (u_issue_decode.event_rfm_q),
     .pre_ok           (pre_ok),
