@@ -1679,8 +1679,11 @@ Scrub read or scrub write-back to such a bank    As an RMW read. Every ACT of a 
 Power-down requested with a mitigation owed      PDE waits. The close sends the PRE and the RFM, and PDE follows
                                                  with every bank Idle after tRFM
 Self-refresh requested with a mitigation owed    As power-down. SRE follows the RFM and tRFM
-All-bank refresh mode                            RFM stays per bank. An urgent REFAB goes first (PREA, REFAB) and
-                                                 the RFM follows tRFCab later. A due REFAB waits for the RFM
+All-bank refresh mode                            RFM stays per bank. While a REFAB is urgent no RFM is chosen,
+                                                 so the REFAB (after PREA) goes first and the RFM follows tRFCab
+                                                 later. Below the urgent level a pseudo-channel with a mitigation
+                                                 owed is not ready for REFAB, so the RFM goes first and both
+                                                 pseudo-channels refresh together after it
 Mitigations owed on several banks                One RFM at a time, the lowest owed bank first whenever no RFM is
                                                  requested
 Window end with an ACT in the tracker            Chosen in cycle s <= E_k - 3: counted in the ending window and
