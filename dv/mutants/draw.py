@@ -44,6 +44,7 @@ FILE_TESTS = {
     "rtl/sbm_pc.sv": "unit/pc",
     "rtl/sbm_bank_timing.sv": "unit/bank_timing",
     "rtl/sbm_refresh.sv": "unit/refresh",
+    "rtl/sbm_rh_tracker.sv": "unit/rh_tracker",
     "rtl/sbm_init_power.sv": "unit/init_power",
     "rtl/sbm_dfi_mux.sv": "unit/init_power",
     "rtl/sbm_regs.sv": "unit/regs",
@@ -289,6 +290,21 @@ def parse_only(specs):
     return only
 
 
+def parse_tests(specs):
+    """{file: test} from FILE=TEST, for rows whose file's own test does not reach the lines."""
+    tests = {}
+    for spec in specs or []:
+        name, _, test = spec.partition("=")
+        if not test:
+            raise SystemExit(f"draw: bad test '{spec}' (want FILE=TEST)")
+        if name not in FILE_TESTS:
+            raise SystemExit(f"draw: {name} is not a file of the design")
+        if test.startswith("unit/") and not (ROOT / "dv" / test).is_dir():
+            raise SystemExit(f"draw: no unit testbench {test}")
+        tests[name] = test
+    return tests
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults into the mutant table.")
     parser.add_argument("--seed", type=int, default=20261220)
@@ -296,6 +312,9 @@ def main():
                         help="append this many rows to an existing table")
     parser.add_argument("--only", action="append", metavar="FILE[:FIRST-LAST,...]",
                         help="draw only from this file, or from these lines of it (repeatable)")
+    parser.add_argument("--test", action="append", metavar="FILE=TEST",
+                        help="name TEST as the catching test of the rows drawn from FILE "
+                        "(repeatable)")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, write nothing")
     args = parser.parse_args()
 
@@ -304,6 +323,7 @@ def main():
         print("draw: the table is drawn already; use --add to append rows", file=sys.stderr)
         return 1
     count = args.add or DEFAULT_COUNT
+    tests = {**FILE_TESTS, **parse_tests(args.test)}
     seed = args.seed + len(rows)
 
     # DRAW
@@ -333,7 +353,7 @@ def main():
         unit = Path(entry["file"]).stem.removeprefix("sbm_")
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": entry["file"],
                      "kind": entry["kind"], "operator": operator, "old": entry["old"],
-                     "new": new, "context": entry["context"], "test": FILE_TESTS[entry["file"]],
+                     "new": new, "context": entry["context"], "test": tests[entry["file"]],
                      "status": "not-run", "note": ""})
         print(f"M{next_id:02d} {entry['file']}:{entry['line']} {entry['kind']:7} {operator}")
         next_id += 1
