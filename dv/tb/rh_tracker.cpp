@@ -60,6 +60,7 @@ void RowHammerTracker::reset() {
       }
       banks_[pc][bank] = Bank();
       owed_[pc][bank] = -1;
+      last_act_[pc][bank] = 0;
     }
     activates_[pc] = 0;
     predicted_[pc] = 0;
@@ -148,6 +149,13 @@ void RowHammerTracker::activate(const DramCommand& command) {
     error(cycle, "PC%d ACT to bank %d before dfi_init_start rose", pc, bank);
     return;
   }
+  // A bank takes no ACT while an ACT to it is still in the tracker, which only tRC below 16 CK shows
+  uint64_t previous = last_act_[pc][bank];
+  if (previous && cycle - previous < kActSpacing) {
+    error(cycle, "PC%d ACT to bank %d %llu cycles after the ACT in cycle %llu, at least %llu expected", pc, bank,
+          (unsigned long long)(cycle - previous), (unsigned long long)previous, (unsigned long long)kActSpacing);
+  }
+  last_act_[pc][bank] = cycle;
 
   uint64_t search = cycle - uint64_t(delay_);
   advance_window(window_of_search(search));
@@ -201,6 +209,10 @@ void RowHammerTracker::refresh_management(const DramCommand& command) {
     return;
   }
   Mitigation& owed = mitigations_[size_t(index)];
+  if (command.cycle - owed.act_cycle < kActSpacing) {
+    error(command.cycle, "PC%d RFM to bank %d %llu cycles after its ACT, before the search that sees it owed", pc, bank,
+          (unsigned long long)(command.cycle - owed.act_cycle));
+  }
   if (owed.row != command.row) {
     error(command.cycle, "PC%d RFM to bank %d names row %d, the mitigation owed is of row %d (ACT in cycle %llu)",
           pc, bank, command.row, owed.row, (unsigned long long)owed.act_cycle);

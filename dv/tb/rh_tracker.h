@@ -45,6 +45,7 @@ class RowHammerTracker {
   static constexpr Visibility kRfmVisible = {4, 1};
   static constexpr Visibility kOverflowVisible = {1, 6};
   static constexpr uint64_t kSlack = 8;   // cycles after which a read or irq sample is checked
+  static constexpr uint64_t kActSpacing = 4;   // cycles from an ACT to the next ACT or its RFM, same bank
 
   RowHammerTracker();
 
@@ -129,6 +130,7 @@ class RowHammerTracker {
 
   Bank banks_[kNumPc][kNumBanks];
   int owed_[kNumPc][kNumBanks];          // index into mitigations_, -1 when none
+  uint64_t last_act_[kNumPc][kNumBanks];
   uint64_t activates_[kNumPc] = {};
   uint64_t predicted_[kNumPc] = {};
   uint64_t seen_[kNumPc] = {};

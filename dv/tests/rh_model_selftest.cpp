@@ -253,9 +253,11 @@ class RhModelSelfTest : public Test {
       tracker.cycle(cycle, true, false, false);
     }
 
-    void command(DramOp op, int pc, int bank, int row) {
+    // Commands to one bank at least four cycles apart, or in the given cycle
+    void command(DramOp op, int pc, int bank, int row, uint64_t at = 0) {
+      cycle = at ? at : cycle + 4;
       DramCommand command;
-      command.cycle = ++cycle;
+      command.cycle = cycle;
       command.ck = 4 * cycle;
       command.pc = pc;
       command.op = op;
@@ -310,11 +312,22 @@ class RhModelSelfTest : public Test {
     uint64_t end = window.tracker.window_end(1);
     uint64_t delay = uint64_t(window.tracker.command_delay());
     expect(h, end == 100 + (5616 + 3) / 4 - 1 && delay == 2, "E_1 and D of the default set");
-    window.cycle = end - 3 + delay - 3;
-    for (int count = 0; count < 3; count++) window.command(DramOp::kAct, 1, 1, 40);
-    expect(h, window.tracker.estimate(1, 1, 40) == 3 && window.tracker.window() == 1, "three ACTs in window 1");
-    window.command(DramOp::kAct, 1, 1, 40);
-    expect(h, window.tracker.estimate(1, 1, 40) == 1 && window.tracker.window() == 2, "ACT chosen at E_1 - 2 in window 2");
+    for (int count = 0; count < 2; count++) window.command(DramOp::kAct, 1, 1, 40);
+    window.command(DramOp::kAct, 1, 1, 40, end - 3 + delay);
+    expect(h, window.tracker.estimate(1, 1, 40) == 3 && window.tracker.window() == 1, "ACT chosen at E_1 - 3 in window 1");
+    window.command(DramOp::kAct, 1, 2, 40, end - 2 + delay);
+    expect(h, window.tracker.estimate(1, 1, 40) == 0 && window.tracker.estimate(1, 2, 40) == 1 &&
+                  window.tracker.window() == 2,
+           "ACT chosen at E_1 - 2 in window 2, on cleared tables");
+    expect(h, window.errors.empty(), "no error in the window replay");
+
+    // Two ACTs to one bank, and an ACT and its RFM, are at least four cycles apart
+    Replay spacing(2, 8192);
+    spacing.command(DramOp::kAct, 0, 3, 1);
+    spacing.command(DramOp::kAct, 0, 3, 1, spacing.cycle + 3);
+    expect(h, spacing.errors.size() == 1 && spacing.tracker.owes(0, 3), "ACT three cycles after an ACT flagged");
+    spacing.command(DramOp::kRfm, 0, 3, 1, spacing.cycle + 3);
+    expect(h, spacing.errors.size() == 2, "RFM three cycles after its ACT flagged");
 
     // Register reads
     Replay registers(4, 8192);
