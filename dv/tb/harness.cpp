@@ -724,6 +724,8 @@ void Harness::report() const {
            (unsigned long long)tracker_->activates_counted(pc), (unsigned long long)tracker_->rfm_predicted(pc),
            (unsigned long long)tracker_->rfm_seen(pc), (unsigned long long)tracker_->overflow_events(pc));
   }
+  printf("RH checks: %llu register reads, %llu irq samples\n", (unsigned long long)tracker_->register_checks(),
+         (unsigned long long)tracker_->irq_checks());
 }
 
 }  // namespace sbm

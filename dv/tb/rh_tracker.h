@@ -84,6 +84,7 @@ class RowHammerTracker {
   bool overflow_status(int pc) const { return status_[pc]; }   // RH_STATUS.OVERFLOW[pc] after the last event seen
   bool irq_term() const { return config_.overflow_irq && (status_[0] || status_[1]); }
   uint64_t register_checks() const { return register_checks_; }
+  uint64_t irq_checks() const { return irq_checks_; }
 
  private:
   struct Bank {
