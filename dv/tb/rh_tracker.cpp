@@ -96,12 +96,14 @@ void RowHammerTracker::start(uint64_t cycle) {
 
 uint64_t RowHammerTracker::window_end(uint64_t k) const { return start_ + (k * window_ck_ + 3) / 4 - 1; }
 
-// An ACT chosen in cycle s counts in the first window k with s <= E_k - 3, which is
-// ceil(k W tREFI / 4) >= s + 4 counted from cycle 0
-uint64_t RowHammerTracker::window_of_search(uint64_t search_cycle) const {
-  uint64_t offset = search_cycle > start_ ? search_cycle - start_ : 0;
-  return 4 * (offset + 3) / window_ck_ + 1;
+// Cycle c is in the first window k with c <= E_k, which is ceil(k W tREFI / 4) > c counted from
+// cycle 0. An ACT chosen in cycle s counts in the window of s + 3.
+uint64_t RowHammerTracker::window_of_cycle(uint64_t cycle) const {
+  uint64_t offset = cycle > start_ ? cycle - start_ : 0;
+  return 4 * offset / window_ck_ + 1;
 }
+
+uint64_t RowHammerTracker::window_of_search(uint64_t search_cycle) const { return window_of_cycle(search_cycle + 3); }
 
 void RowHammerTracker::advance_window(uint64_t window) {
   if (window <= window_) return;

@@ -63,7 +63,8 @@ class RowHammerTracker {
   uint64_t start_cycle() const { return start_; }    // window cycle 0
   int command_delay() const { return delay_; }       // D
   uint64_t window_end(uint64_t k) const;             // last cycle of window k >= 1
-  uint64_t window_of_search(uint64_t search_cycle) const;
+  uint64_t window_of_cycle(uint64_t cycle) const;           // window whose cycles include this one
+  uint64_t window_of_search(uint64_t search_cycle) const;   // window an ACT chosen in this cycle counts in
   uint64_t window() const { return window_; }        // window of the last ACT counted
 
   // Table state

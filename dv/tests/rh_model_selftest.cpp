@@ -312,6 +312,9 @@ class RhModelSelfTest : public Test {
     uint64_t end = window.tracker.window_end(1);
     uint64_t delay = uint64_t(window.tracker.command_delay());
     expect(h, end == 100 + (5616 + 3) / 4 - 1 && delay == 2, "E_1 and D of the default set");
+    expect(h, window.tracker.window_of_cycle(end) == 1 && window.tracker.window_of_cycle(end + 1) == 2 &&
+                  window.tracker.window_of_search(end - 3) == 1 && window.tracker.window_of_search(end - 2) == 2,
+           "windows of the cycles around E_1");
     for (int count = 0; count < 2; count++) window.command(DramOp::kAct, 1, 1, 40);
     window.command(DramOp::kAct, 1, 1, 40, end - 3 + delay);
     expect(h, window.tracker.estimate(1, 1, 40) == 3 && window.tracker.window() == 1, "ACT chosen at E_1 - 3 in window 1");
