@@ -60,6 +60,7 @@ void RowHammerTracker::reset() {
       }
       banks_[pc][bank] = Bank();
       owed_[pc][bank] = -1;
+      last_act_[pc][bank] = 0;
     }
     activates_[pc] = 0;
     predicted_[pc] = 0;
@@ -95,12 +96,14 @@ void RowHammerTracker::start(uint64_t cycle) {
 
 uint64_t RowHammerTracker::window_end(uint64_t k) const { return start_ + (k * window_ck_ + 3) / 4 - 1; }
 
-// An ACT chosen in cycle s counts in the first window k with s <= E_k - 3, which is
-// ceil(k W tREFI / 4) >= s + 4 counted from cycle 0
-uint64_t RowHammerTracker::window_of_search(uint64_t search_cycle) const {
-  uint64_t offset = search_cycle > start_ ? search_cycle - start_ : 0;
-  return 4 * (offset + 3) / window_ck_ + 1;
+// Cycle c is in the first window k with c <= E_k, which is ceil(k W tREFI / 4) > c counted from
+// cycle 0. An ACT chosen in cycle s counts in the window of s + 3.
+uint64_t RowHammerTracker::window_of_cycle(uint64_t cycle) const {
+  uint64_t offset = cycle > start_ ? cycle - start_ : 0;
+  return 4 * offset / window_ck_ + 1;
 }
+
+uint64_t RowHammerTracker::window_of_search(uint64_t search_cycle) const { return window_of_cycle(search_cycle + 3); }
 
 void RowHammerTracker::advance_window(uint64_t window) {
   if (window <= window_) return;
@@ -148,6 +151,13 @@ void RowHammerTracker::activate(const DramCommand& command) {
     error(cycle, "PC%d ACT to bank %d before dfi_init_start rose", pc, bank);
     return;
   }
+  // A bank takes no ACT while an ACT to it is still in the tracker, which only tRC below 16 CK shows
+  uint64_t previous = last_act_[pc][bank];
+  if (previous && cycle - previous < kActSpacing) {
+    error(cycle, "PC%d ACT to bank %d %llu cycles after the ACT in cycle %llu, at least %llu expected", pc, bank,
+          (unsigned long long)(cycle - previous), (unsigned long long)previous, (unsigned long long)kActSpacing);
+  }
+  last_act_[pc][bank] = cycle;
 
   uint64_t search = cycle - uint64_t(delay_);
   advance_window(window_of_search(search));
@@ -201,6 +211,10 @@ void RowHammerTracker::refresh_management(const DramCommand& command) {
     return;
   }
   Mitigation& owed = mitigations_[size_t(index)];
+  if (command.cycle - owed.act_cycle < kActSpacing) {
+    error(command.cycle, "PC%d RFM to bank %d %llu cycles after its ACT, before the search that sees it owed", pc, bank,
+          (unsigned long long)(command.cycle - owed.act_cycle));
+  }
   if (owed.row != command.row) {
     error(command.cycle, "PC%d RFM to bank %d names row %d, the mitigation owed is of row %d (ACT in cycle %llu)",
           pc, bank, command.row, owed.row, (unsigned long long)owed.act_cycle);
