@@ -393,7 +393,7 @@ class RhHiddenAggressors : public RowHammerTest {
 SBM_REGISTER_TEST("rh_hidden_aggressors", RhHiddenAggressors);
 
 // HITS TO AN OPEN AGGRESSOR PAGE
-// Four ports read random columns of one row in open mode, then of another row in adaptive mode.
+// Four ports read random columns of one row in adaptive mode, then of another row in open mode.
 // Refresh alone closes the page, so the row sees a handful of ACTs and thousands of columns. Only
 // ACTs count, so at T 8 no RFM may appear.
 class RhOpenPageHits : public RowHammerTest {
@@ -402,7 +402,7 @@ class RhOpenPageHits : public RowHammerTest {
     rh_.window = 8;
     init_rh(h);
     Draw draw(h.seed());
-    uint32_t modes[2] = {reg::kModeOpen, reg::kModeAdaptive};
+    uint32_t modes[2] = {reg::kModeAdaptive, reg::kModeOpen};
     for (uint32_t page_mode : modes) {
       mode(h, page_mode);
       int bank = int(draw.below(kNumBanks));
@@ -489,8 +489,8 @@ SBM_REGISTER_TEST("rh_refresh_urgent", RhRefreshUrgent);
 
 // MITIGATION ON A PAGE KEPT OPEN
 // Row r of PC0 bank b is taken to T - 1 ACTs in closed mode early in a window. Then, in adaptive
-// mode with the longest hold, three ports send 40 reads each to random columns of r, so queued hits
-// and pending beats would keep the page open for about 120 cycles. The next ACT of r owes a
+// mode with the longest hold, three ports send 60 reads each to random columns of r, so queued hits
+// and pending beats would keep the page open for about 180 cycles. The next ACT of r owes a
 // mitigation, which must close the page, with RFM within a few tRC of that ACT. kLimited adds a
 // port 3 read to another row of b at BYPASS_LIMIT 1, so the bank is also bypass-limited.
 template <bool kLimited>
@@ -512,14 +512,14 @@ class RhOpenPageMitigation : public RowHammerTest {
       if (window_left(h) < 2500) next_window(h);
       int row = 4 + int(draw.below(kNumRows - 8));
       mode(h, reg::kModeClosed);
-      hammer(h, 0, bank, {row}, rh_.threshold - 1);
+      hammer(h, 0, bank, {row}, rh_.threshold - 1, 3);
       settle(h, 20000, "hammer to T - 1");
       size_t before = h.rh().mitigations().size();
 
       mode(h, reg::kModeAdaptive, kLimited ? 1 : 8, 63);
       for (int p = 0; p < kNumPorts; p++) {
         auto d = std::make_shared<Draw>(port_seed(h.seed(), p) + uint64_t(round) * 31);
-        auto left = std::make_shared<int>(p == 3 ? (kLimited ? 1 : 0) : 40);
+        auto left = std::make_shared<int>(p == 3 ? (kLimited ? 1 : 0) : 60);
         int target = p == 3 ? row + 2 : row;
         traffic_.set_source(p, [=](Access& access) {
           if ((*left)-- <= 0) return false;
@@ -553,9 +553,10 @@ class RhOpenPageMitigation : public RowHammerTest {
     check_counters(h);
   }
 
-  // The column after the triggering ACT takes tRCD and its auto-precharge tRAS and tRP, the RFM tRC
-  // after the ACT, and the tracker four cycles. 40 cycles leaves room for a refresh of the bank.
-  static constexpr uint64_t kCloseBound = 40;
+  // The RFM follows its ACT by tRC (17 cycles) when the page closes at once. An urgent refresh of
+  // the bank may go first and add tRFCpb (58 cycles), and 90 cycles still stays far below the time
+  // that the stream would keep the page open.
+  static constexpr uint64_t kCloseBound = 90;
   static constexpr int kRounds = 8;
   BypassChecker bypass_;
   uint64_t budget() const override { return 300000; }
@@ -616,7 +617,7 @@ class RhPowerOwed : public RowHammerTest {
         cycles(h, 400);
       } else {
         h.apb_write_ok(reg::kPower, reg::power(false, 4));
-        h.axi(1).read_incr(0, page_address(1, 0, 0, 0), 1);
+        h.axi(1).read_incr(0, page_address(1, 0, round, 0), 1);
         settle(h, 2000, "power-down exit");
       }
     }
@@ -711,15 +712,15 @@ class RhWindowEnd : public RowHammerTest {
     }
     finish_hammer(h, "window end");
 
-    // ACTs chosen in the last three cycles of a window
+    // ACTs chosen in the last three cycles of a window, which count in the next one
     const RowHammerTracker& tracker = h.rh();
     uint64_t late = 0, owed_over = 0, windows = 0;
     uint64_t delay = uint64_t(tracker.command_delay());
     for (const auto& act : log_.act_list) {
       if (act.cycle < delay) continue;
       uint64_t search = act.cycle - delay;
-      uint64_t end = tracker.window_end(tracker.window_of_search(search));
-      if (end >= search && end - search < 3) late++;
+      uint64_t counted = tracker.window_of_search(search);
+      if (counted >= 2 && search <= tracker.window_end(counted - 1)) late++;
     }
     for (const Mitigation& m : tracker.mitigations()) {
       if (m.sent && tracker.window_of_search(m.act_cycle - delay) != tracker.window_of_search(m.rfm_cycle - delay)) {
@@ -739,10 +740,10 @@ class RhWindowEnd : public RowHammerTest {
 SBM_REGISTER_TEST("rh_window_end", RhWindowEnd);
 
 // RESET IN MID-HAMMER
-// Two rows are hammered when reset comes, three times, at random points. In the first cycle after
-// each reset every port raises a read and a write and STATUS is read. The AXI requests wait for the
-// new initialization, and after it the tables, the spillover counts, the owed mitigations and the
-// counters start from zero, which the prediction of the harness assumes.
+// Two rows are hammered when reset comes, three times, twice with a mitigation owed. In the first
+// cycle after each reset every port raises a read and a write and STATUS is read. The AXI requests
+// wait for the new initialization, and after it the tables, the spillover counts, the owed
+// mitigations and the counters start from zero, which the prediction of the harness assumes.
 class RhResetMidHammer : public RowHammerTest {
   void run(Harness& h) override {
     rh_.threshold = 6;
@@ -761,12 +762,11 @@ class RhResetMidHammer : public RowHammerTest {
         cycles(h, 1500);
         break;
       }
+      // The first two resets wait for a mitigation to be owed, the last one lands anywhere
       uint64_t until = h.cycle() + 300 + draw.below(1500);
-      bool owed_at_reset = false;
-      while (h.cycle() < until) {
-        cycles(h, 1);
-        owed_at_reset = h.rh().owed_count() > 0;
-      }
+      while (h.cycle() < until || (round < 2 && h.rh().owed_count() == 0 && h.cycle() < until + 2000)) cycles(h, 1);
+      bool owed_at_reset = h.rh().owed_count() > 0;
+      if (round < 2) expect(h, owed_at_reset, "round %d: no mitigation owed within 2000 cycles", round);
       uint64_t before = log_.rfms.size();
 
       h.reset(int(draw.below(12)) + 1);
