@@ -491,8 +491,12 @@ SBM_REGISTER_TEST("rh_refresh_urgent", RhRefreshUrgent);
 // Row r of PC0 bank b is taken to T - 1 ACTs in closed mode early in a window. Then, in adaptive
 // mode with the longest hold, three ports send 60 reads each to random columns of r, so queued hits
 // and pending beats would keep the page open for about 180 cycles. The next ACT of r owes a
-// mitigation, which must close the page, with RFM within a few tRC of that ACT. kLimited adds a
-// port 3 read to another row of b at BYPASS_LIMIT 1, so the bank is also bypass-limited.
+// mitigation, which must close the page, with the RFM soon after that ACT.
+//
+// With kLimited the hammered row is q = r + 2 instead, and BYPASS_LIMIT is 1. Once the hits of r
+// flow, port 3 reads q, a hit passes it and the bank becomes bypass-limited. The ACT of q that
+// follows owes the mitigation while the bank is still limited, so the close may take the page
+// before the column of that read, which then needs another ACT.
 template <bool kLimited>
 class RhOpenPageMitigation : public RowHammerTest {
   void run(Harness& h) override {
@@ -502,6 +506,7 @@ class RhOpenPageMitigation : public RowHammerTest {
     Draw draw(h.seed());
     int bank = int(draw.below(kNumBanks));
     int closes = 0;
+    int limited = 0;
     if (kLimited) {
       h.add_listener(&bypass_);
       bypass_.attach(h, dfi_);
@@ -510,7 +515,8 @@ class RhOpenPageMitigation : public RowHammerTest {
     }
     for (int round = 0; round < kRounds; round++) {
       if (window_left(h) < 2500) next_window(h);
-      int row = 4 + int(draw.below(kNumRows - 8));
+      int open = 4 + int(draw.below(kNumRows - 8));
+      int row = kLimited ? open + 2 : open;
       mode(h, reg::kModeClosed);
       hammer(h, 0, bank, {row}, rh_.threshold - 1, 3);
       settle(h, 20000, "hammer to T - 1");
@@ -520,14 +526,21 @@ class RhOpenPageMitigation : public RowHammerTest {
       for (int p = 0; p < kNumPorts; p++) {
         auto d = std::make_shared<Draw>(port_seed(h.seed(), p) + uint64_t(round) * 31);
         auto left = std::make_shared<int>(p == 3 ? (kLimited ? 1 : 0) : 60);
-        int target = p == 3 ? row + 2 : row;
+        int target = p == 3 ? row : open;
+        if (p == 3 && kLimited) cycles(h, 30);
         traffic_.set_source(p, [=](Access& access) {
           if ((*left)-- <= 0) return false;
           access = read_access(uint8_t(d->below(kIdCount)), page_address(0, bank, target, int(d->below(kNumCols))));
           return true;
         });
       }
-      settle(h, 40000, "stream to the hammered row");
+      bool passed = false;
+      for (int i = 0; i < 40000 && !(traffic_.exhausted() && h.all_masters_idle()); i++) {
+        cycles(h, 1);
+        passed |= bypass_.most_waiting() >= 1;
+      }
+      settle(h, 1000, "stream to the hammered row");
+      limited += passed;
       h.wait_mitigations(4000);
 
       const auto& list = h.rh().mitigations();
@@ -549,6 +562,8 @@ class RhOpenPageMitigation : public RowHammerTest {
       h.note("port 3 reads checked for bypasses: %llu, most %u", (unsigned long long)bypass_.checked(), bypass_.worst());
       expect(h, bypass_.checked() == uint64_t(kRounds), "%llu of %d port 3 reads matched to their RD",
              (unsigned long long)bypass_.checked(), kRounds);
+      expect(h, limited >= kRounds / 2, "the read of the hammered row was passed, limiting its bank, in only %d of %d "
+             "rounds", limited, kRounds);
     }
     check_counters(h);
   }
