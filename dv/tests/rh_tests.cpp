@@ -429,7 +429,9 @@ SBM_REGISTER_TEST("rh_open_page_hits", RhOpenPageHits);
 // tRRD_S and tRRD_L at 1 CK, T 2, two rows in each of the 16 banks of both pseudo-channels, so
 // mitigations are owed on most banks while their per-bank refreshes fall due. A REFPB and an RFM of
 // one bank then come close, and the DRAM model checks tRFM, tRFCpb and every activate rule. With
-// kUrgent, POSTPONE_LIMIT 1 and a short tREFI make every due refresh urgent at once.
+// kUrgent, POSTPONE_LIMIT 1 and a short tREFI make every due refresh urgent at once. tRFM is then
+// 80 CK, so that tRFM + tFAW + 16 CK fits in the per-bank interval of 128 CK, where the debt bound
+// is specified.
 template <bool kUrgent>
 class RhRefreshMeeting : public RowHammerTest {
   void run(Harness& h) override {
@@ -439,6 +441,7 @@ class RhRefreshMeeting : public RowHammerTest {
       refresh_.postpone_limit = 1;
       refresh_.pullin_limit = 0;
       timing_.refi = 2048;
+      rh_.rfm = 80;
     }
     rh_.threshold = 2;
     rh_.window = kUrgent ? 8 : 3;
