@@ -99,7 +99,7 @@ class RegisterReset : public Test {
     expect(h, reg::kPower, reg::power(true, 256));
     Timing defaults = Timing::defaults();
     for (int index = 0; index < Timing::kCount; index++) expect(h, reg::kTiming + 4 * index, defaults.at(index));
-    expect(h, reg::kTimingRfm, defaults.rfm);
+    expect(h, reg::kTimingRfm, RowHammerConfig::defaults().rfm);
     AddressMap map = AddressMap::defaults();
     for (int word = 0; word < 7; word++) {
       uint32_t value = 0;
