@@ -393,7 +393,7 @@ class RhHiddenAggressors : public RowHammerTest {
 SBM_REGISTER_TEST("rh_hidden_aggressors", RhHiddenAggressors);
 
 // HITS TO AN OPEN AGGRESSOR PAGE
-// Four ports read random columns of one row in open mode, then of another row in adaptive mode.
+// Four ports read random columns of one row in adaptive mode, then of another row in open mode.
 // Refresh alone closes the page, so the row sees a handful of ACTs and thousands of columns. Only
 // ACTs count, so at T 8 no RFM may appear.
 class RhOpenPageHits : public RowHammerTest {
@@ -402,7 +402,7 @@ class RhOpenPageHits : public RowHammerTest {
     rh_.window = 8;
     init_rh(h);
     Draw draw(h.seed());
-    uint32_t modes[2] = {reg::kModeOpen, reg::kModeAdaptive};
+    uint32_t modes[2] = {reg::kModeAdaptive, reg::kModeOpen};
     for (uint32_t page_mode : modes) {
       mode(h, page_mode);
       int bank = int(draw.below(kNumBanks));
@@ -429,7 +429,9 @@ SBM_REGISTER_TEST("rh_open_page_hits", RhOpenPageHits);
 // tRRD_S and tRRD_L at 1 CK, T 2, two rows in each of the 16 banks of both pseudo-channels, so
 // mitigations are owed on most banks while their per-bank refreshes fall due. A REFPB and an RFM of
 // one bank then come close, and the DRAM model checks tRFM, tRFCpb and every activate rule. With
-// kUrgent, POSTPONE_LIMIT 1 and a short tREFI make every due refresh urgent at once.
+// kUrgent, POSTPONE_LIMIT 1 and a short tREFI make every due refresh urgent at once. tRFM is then
+// 80 CK, so that tRFM + tFAW + 16 CK fits in the per-bank interval of 128 CK, where the debt bound
+// is specified.
 template <bool kUrgent>
 class RhRefreshMeeting : public RowHammerTest {
   void run(Harness& h) override {
@@ -439,6 +441,7 @@ class RhRefreshMeeting : public RowHammerTest {
       refresh_.postpone_limit = 1;
       refresh_.pullin_limit = 0;
       timing_.refi = 2048;
+      rh_.rfm = 80;
     }
     rh_.threshold = 2;
     rh_.window = kUrgent ? 8 : 3;
@@ -489,10 +492,14 @@ SBM_REGISTER_TEST("rh_refresh_urgent", RhRefreshUrgent);
 
 // MITIGATION ON A PAGE KEPT OPEN
 // Row r of PC0 bank b is taken to T - 1 ACTs in closed mode early in a window. Then, in adaptive
-// mode with the longest hold, three ports send 40 reads each to random columns of r, so queued hits
-// and pending beats would keep the page open for about 120 cycles. The next ACT of r owes a
-// mitigation, which must close the page, with RFM within a few tRC of that ACT. kLimited adds a
-// port 3 read to another row of b at BYPASS_LIMIT 1, so the bank is also bypass-limited.
+// mode with the longest hold, three ports send 60 reads each to random columns of r, so queued hits
+// and pending beats would keep the page open for about 180 cycles. The next ACT of r owes a
+// mitigation, which must close the page, with the RFM soon after that ACT.
+//
+// With kLimited the hammered row is q = r + 2 instead, and BYPASS_LIMIT is 1. Once the hits of r
+// flow, port 3 reads q, a hit passes it and the bank becomes bypass-limited. The ACT of q that
+// follows owes the mitigation while the bank is still limited, so the close may take the page
+// before the column of that read, which then needs another ACT.
 template <bool kLimited>
 class RhOpenPageMitigation : public RowHammerTest {
   void run(Harness& h) override {
@@ -502,6 +509,7 @@ class RhOpenPageMitigation : public RowHammerTest {
     Draw draw(h.seed());
     int bank = int(draw.below(kNumBanks));
     int closes = 0;
+    int limited = 0;
     if (kLimited) {
       h.add_listener(&bypass_);
       bypass_.attach(h, dfi_);
@@ -510,24 +518,32 @@ class RhOpenPageMitigation : public RowHammerTest {
     }
     for (int round = 0; round < kRounds; round++) {
       if (window_left(h) < 2500) next_window(h);
-      int row = 4 + int(draw.below(kNumRows - 8));
+      int open = 4 + int(draw.below(kNumRows - 8));
+      int row = kLimited ? open + 2 : open;
       mode(h, reg::kModeClosed);
-      hammer(h, 0, bank, {row}, rh_.threshold - 1);
+      hammer(h, 0, bank, {row}, rh_.threshold - 1, 3);
       settle(h, 20000, "hammer to T - 1");
       size_t before = h.rh().mitigations().size();
 
       mode(h, reg::kModeAdaptive, kLimited ? 1 : 8, 63);
       for (int p = 0; p < kNumPorts; p++) {
         auto d = std::make_shared<Draw>(port_seed(h.seed(), p) + uint64_t(round) * 31);
-        auto left = std::make_shared<int>(p == 3 ? (kLimited ? 1 : 0) : 40);
-        int target = p == 3 ? row + 2 : row;
+        auto left = std::make_shared<int>(p == 3 ? (kLimited ? 1 : 0) : 60);
+        int target = p == 3 ? row : open;
+        if (p == 3 && kLimited) cycles(h, 30);
         traffic_.set_source(p, [=](Access& access) {
           if ((*left)-- <= 0) return false;
           access = read_access(uint8_t(d->below(kIdCount)), page_address(0, bank, target, int(d->below(kNumCols))));
           return true;
         });
       }
-      settle(h, 40000, "stream to the hammered row");
+      bool passed = false;
+      for (int i = 0; i < 40000 && !(traffic_.exhausted() && h.all_masters_idle()); i++) {
+        cycles(h, 1);
+        passed |= bypass_.most_waiting() >= 1;
+      }
+      settle(h, 1000, "stream to the hammered row");
+      limited += passed;
       h.wait_mitigations(4000);
 
       const auto& list = h.rh().mitigations();
@@ -549,13 +565,16 @@ class RhOpenPageMitigation : public RowHammerTest {
       h.note("port 3 reads checked for bypasses: %llu, most %u", (unsigned long long)bypass_.checked(), bypass_.worst());
       expect(h, bypass_.checked() == uint64_t(kRounds), "%llu of %d port 3 reads matched to their RD",
              (unsigned long long)bypass_.checked(), kRounds);
+      expect(h, limited >= kRounds / 2, "the read of the hammered row was passed, limiting its bank, in only %d of %d "
+             "rounds", limited, kRounds);
     }
     check_counters(h);
   }
 
-  // The column after the triggering ACT takes tRCD and its auto-precharge tRAS and tRP, the RFM tRC
-  // after the ACT, and the tracker four cycles. 40 cycles leaves room for a refresh of the bank.
-  static constexpr uint64_t kCloseBound = 40;
+  // The RFM follows its ACT by tRC (17 cycles) when the page closes at once. An urgent refresh of
+  // the bank may go first and add tRFCpb (58 cycles), and 90 cycles still stays far below the time
+  // that the stream would keep the page open.
+  static constexpr uint64_t kCloseBound = 90;
   static constexpr int kRounds = 8;
   BypassChecker bypass_;
   uint64_t budget() const override { return 300000; }
@@ -616,7 +635,7 @@ class RhPowerOwed : public RowHammerTest {
         cycles(h, 400);
       } else {
         h.apb_write_ok(reg::kPower, reg::power(false, 4));
-        h.axi(1).read_incr(0, page_address(1, 0, 0, 0), 1);
+        h.axi(1).read_incr(0, page_address(1, 0, round, 0), 1);
         settle(h, 2000, "power-down exit");
       }
     }
@@ -711,15 +730,15 @@ class RhWindowEnd : public RowHammerTest {
     }
     finish_hammer(h, "window end");
 
-    // ACTs chosen in the last three cycles of a window
+    // ACTs chosen in the last three cycles of a window, which count in the next one
     const RowHammerTracker& tracker = h.rh();
     uint64_t late = 0, owed_over = 0, windows = 0;
     uint64_t delay = uint64_t(tracker.command_delay());
     for (const auto& act : log_.act_list) {
       if (act.cycle < delay) continue;
       uint64_t search = act.cycle - delay;
-      uint64_t end = tracker.window_end(tracker.window_of_search(search));
-      if (end >= search && end - search < 3) late++;
+      uint64_t counted = tracker.window_of_search(search);
+      if (counted >= 2 && search <= tracker.window_end(counted - 1)) late++;
     }
     for (const Mitigation& m : tracker.mitigations()) {
       if (m.sent && tracker.window_of_search(m.act_cycle - delay) != tracker.window_of_search(m.rfm_cycle - delay)) {
@@ -739,10 +758,10 @@ class RhWindowEnd : public RowHammerTest {
 SBM_REGISTER_TEST("rh_window_end", RhWindowEnd);
 
 // RESET IN MID-HAMMER
-// Two rows are hammered when reset comes, three times, at random points. In the first cycle after
-// each reset every port raises a read and a write and STATUS is read. The AXI requests wait for the
-// new initialization, and after it the tables, the spillover counts, the owed mitigations and the
-// counters start from zero, which the prediction of the harness assumes.
+// Two rows are hammered when reset comes, three times, twice with a mitigation owed. In the first
+// cycle after each reset every port raises a read and a write and STATUS is read. The AXI requests
+// wait for the new initialization, and after it the tables, the spillover counts, the owed
+// mitigations and the counters start from zero, which the prediction of the harness assumes.
 class RhResetMidHammer : public RowHammerTest {
   void run(Harness& h) override {
     rh_.threshold = 6;
@@ -761,12 +780,11 @@ class RhResetMidHammer : public RowHammerTest {
         cycles(h, 1500);
         break;
       }
+      // The first two resets wait for a mitigation to be owed, the last one lands anywhere
       uint64_t until = h.cycle() + 300 + draw.below(1500);
-      bool owed_at_reset = false;
-      while (h.cycle() < until) {
-        cycles(h, 1);
-        owed_at_reset = h.rh().owed_count() > 0;
-      }
+      while (h.cycle() < until || (round < 2 && h.rh().owed_count() == 0 && h.cycle() < until + 2000)) cycles(h, 1);
+      bool owed_at_reset = h.rh().owed_count() > 0;
+      if (round < 2) expect(h, owed_at_reset, "round %d: no mitigation owed within 2000 cycles", round);
       uint64_t before = log_.rfms.size();
 
       h.reset(int(draw.below(12)) + 1);
