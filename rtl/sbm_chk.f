@@ -21,3 +21,4 @@ rtl/chk/sbm_scrub_chk.sv
 rtl/chk/sbm_bypass_bound_chk.sv
 rtl/chk/sbm_ecc_wrdata_chk.sv
 rtl/chk/sbm_rh_tracker_chk.sv
+rtl/chk/sbm_rh_bound_chk.sv

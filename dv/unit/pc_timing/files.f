@@ -24,6 +24,7 @@ rtl/chk/sbm_write_queue_chk.sv
 rtl/chk/sbm_bank_timing_chk.sv
 rtl/chk/sbm_refresh_chk.sv
 rtl/chk/sbm_rh_tracker_chk.sv
+rtl/chk/sbm_rh_bound_chk.sv
 rtl/chk/sbm_scheduler_chk.sv
 rtl/chk/sbm_page_policy_chk.sv
 dv/unit/bank_timing/timing_check_pkg.sv
