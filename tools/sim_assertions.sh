@@ -9,8 +9,9 @@ benches=${*:-reorder_cam pc}
 mkdir -p "$out"
 status=0
 
-# The CAM properties sit in sbm_reorder_cam_chk and the bypass bound in sbm_bypass_bound_chk,
-# which the files.f of these benches list. The SEC-DED properties sit in the ecc bench itself.
+# The CAM properties sit in sbm_reorder_cam_chk, the bypass bound in sbm_bypass_bound_chk and the
+# tracker bounds in sbm_rh_bound_chk, which the files.f of these benches list. The SEC-DED
+# properties sit in the ecc bench itself.
 for bench in $benches; do
   for seed in $(grep -v '^\s*#' "dv/unit/$bench/seeds.txt"); do
     log=$out/${bench}_$seed.log

@@ -17,7 +17,7 @@ export POPPY
 UNIT_SIM_CHECK = $(POPPY) --version
 
 # Simulator runs of the unit testbenches that bind the checkers of the formal properties
-SIM_ASSERT_CMD = sh tools/sim_assertions.sh $(BUILD)/sim_assertions reorder_cam pc ecc
+SIM_ASSERT_CMD = sh tools/sim_assertions.sh $(BUILD)/sim_assertions reorder_cam pc ecc rh_tracker
 
 include tools/layout.mk
 include tools/gate.mk
