@@ -13,7 +13,8 @@ prove: smtbmc bitwuzla
 reach: smtbmc boolector
 
 [script]
-read_slang -DFORMAL sbm_pkg.sv sbm_rh_tracker.sv sbm_rh_tracker_formal.sv --top sbm_rh_tracker_formal
+prove: read_slang -DFORMAL sbm_pkg.sv sbm_rh_tracker.sv sbm_rh_tracker_formal.sv --top sbm_rh_tracker_formal
+reach: read_slang -DFORMAL -G ACT_BANKS=2 sbm_pkg.sv sbm_rh_tracker.sv sbm_rh_tracker_formal.sv --top sbm_rh_tracker_formal
 prep -top sbm_rh_tracker_formal
 reach: chformal -assert -remove
 

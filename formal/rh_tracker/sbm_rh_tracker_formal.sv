@@ -1,7 +1,9 @@
 // Formal harness of the row-hammer tracker at four entries, with a count of its own for one row.
 module sbm_rh_tracker_formal
   import sbm_pkg::*;
-(
+#(
+    parameter int unsigned ACT_BANKS = NUM_BANKS  // banks that take ACTs
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       init_start,
@@ -15,13 +17,12 @@ module sbm_rh_tracker_formal
 );
 
   localparam int unsigned ENTRIES = 4;
-  localparam int unsigned ACT_BANKS = 2;  // banks that take ACTs
   localparam int unsigned ROWS = 6;  // rows that ACTs name
   localparam int unsigned THRESHOLD_MAX = 6;
   localparam int unsigned WINDOW_MAX = 8;
   localparam int unsigned REFI_MIN = 4;  // at most one tREFI tick per cycle
-  localparam int unsigned REFI_MAX = 64;
-  localparam int unsigned LENGTH_W = 10;  // window length in CK
+  localparam int unsigned REFI_MAX = 65535;
+  localparam int unsigned LENGTH_W = 20;  // window length in CK
   localparam int unsigned GHOST_W = 4;
 
   cfg_t cfg;
@@ -111,7 +112,7 @@ module sbm_rh_tracker_formal
   logic [LENGTH_W-1:0] elapsed;
   logic                window_end;
 
-  assign length     = LENGTH_W'(window[3:0]) * LENGTH_W'(refi[6:0]);
+  assign length     = LENGTH_W'(window[3:0]) * LENGTH_W'(refi);
   assign elapsed    = (running_q ? elapsed_q : '0) + LENGTH_W'(4);
   assign window_end = (running_q || init_start) && elapsed >= length;
 
