@@ -112,10 +112,13 @@ module sbm_rh_bound_chk
   // Every row keeps its ACTs since its last owed mitigation or window clear. An ACT lands at the
   // end of its second cycle after the issue, where a window clear overrides it, and its
   // mitigation is owed when the owed bit of its bank rises a cycle later. A window clear moves
-  // the epoch on, which empties every count at once. The arrays are two-state, so every count
-  // starts at zero in epoch 0.
-  bit          [  GHOST_W-1:0] ghost_count_q                                [NUM_BANKS][ROWS];
-  int unsigned                 ghost_epoch_q                                [NUM_BANKS][ROWS];
+  // the epoch on, which empties every count at once. Reset sets every row to epoch 0, once per
+  // reset, and the first cycle after it starts epoch 1, because Verilator gives even two-state
+  // arrays random initial values.
+  bit          [GHOST_W-1:0] ghost_count_q[NUM_BANKS][ROWS];
+  int unsigned               ghost_epoch_q[NUM_BANKS][ROWS];
+
+  localparam int unsigned IN_RESET = '1;
 
   int unsigned                 epoch_q;
   logic                        mitigated;
@@ -137,12 +140,17 @@ module sbm_rh_bound_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      epoch_q    <= epoch_q + 1;
+      if (epoch_q != IN_RESET) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          for (int r = 0; r < ROWS; r++) ghost_epoch_q[b][r] <= 0;
+        end
+      end
+      epoch_q    <= IN_RESET;
       overflow_q <= 1'b0;
     end else begin
-      if (window_end) begin
-        epoch_q <= epoch_q + 1;
-      end else begin
+      if (epoch_q == IN_RESET) epoch_q <= 1;
+      else if (window_end) epoch_q <= epoch_q + 1;
+      if (!window_end) begin
         if (mitigated) ghost_count_q[act_3_q.bank][act_3_q.row] <= '0;
         if (act_2_q.valid && enable) begin
           ghost_count_q[act_2_q.bank][act_2_q.row] <= ghost_of(act_2_q.bank, act_2_q.row) + 1'b1;
