@@ -68,6 +68,8 @@ class CoverMonitor : public Listener {
     kDfiDataAllBusy, kReadLatencyLong, kAllPortsReadWrite,
     kDualColumnConsecutive, kActColumnNextCycle, kApCloseNewHit, kRefreshWithWaitingRead, kActAfterRefresh,
     kBypassConsecutiveHits, kBypassLimitHitsWaiting, kRawPartialReleaseAtOnce,
+    kRfmIssued, kRfmClosesOpenPage, kRfmNearRefresh, kRfmBeforePowerEntry, kRfmAllBankMode,
+    kRhOverflowReported, kRhLockedWrite,
     kPointCount
   };
 
@@ -94,6 +96,8 @@ class CoverMonitor : public Listener {
     "dfi_data_all_busy", "read_latency_long", "all_ports_read_write",
     "dual_column_consecutive", "act_column_next_cycle", "ap_close_new_hit", "refresh_with_waiting_read",
     "act_after_refresh", "bypass_consecutive_hits", "bypass_limit_hits_waiting", "raw_partial_release_at_once",
+    "rfm_issued", "rfm_closes_open_page", "rfm_near_refresh", "rfm_before_power_entry", "rfm_all_bank_mode",
+    "rh_overflow_reported", "rh_locked_write",
   };
 
   static constexpr int kRead = 1;
@@ -107,6 +111,8 @@ class CoverMonitor : public Listener {
   // A hit accepted this long before a column is in its queue by the time the next cycle's column is
   // chosen, if the choice leads the DFI by at most four cycles
   static constexpr uint64_t kHitWaiting = 12;
+  static constexpr uint64_t kRfmNear = 64;         // an RFM and a REFPB of one bank this close meet
+  static constexpr uint64_t kRfmBeforeEntry = 256; // an RFM this close before PDE or SRE was owed at the request
 
   // Byte lanes a beat of the burst may write
   static uint32_t beat_lanes(const AxiAddress& address, unsigned beat) {
@@ -142,6 +148,9 @@ class CoverMonitor : public Listener {
     bool last_column_hit = false;
     bool late_hit = false;         // a read of the closed row arrived just before the auto-precharge
     uint64_t refresh_ready = 0;    // first cycle whose row slot meets tRFC, 0 when no refresh is pending
+    bool closed_by_pre = false;    // an open page was closed by PRE, with no ACT since
+    uint64_t refpb_cycle = 0;      // last REFPB, 0 before the first
+    uint64_t rfm_cycle = 0;        // last RFM, 0 before the first
   };
 
   void hit(int index) { counts_[index]++; }
@@ -177,6 +186,8 @@ class CoverMonitor : public Listener {
   uint64_t sr_request_cycle_ = 0;
   bool sr_traffic_ = false;
   bool sr_window_closed_ = false;
+  bool all_bank_ = false;
+  uint64_t last_rfm_cycle_ = 0;
 
   // Ports
   std::unordered_map<uint64_t, ReadBeat> reads_;                 // OKAY read beats between AR and R
@@ -266,6 +277,8 @@ inline void CoverMonitor::on_reset(uint64_t) {
   init_done_ = false;
   sr_requested_ = false;
   sr_traffic_ = false;
+  all_bank_ = false;
+  last_rfm_cycle_ = 0;
 
   reads_.clear();
   unissued_.clear();
@@ -574,12 +587,17 @@ inline void CoverMonitor::on_apb(uint64_t cycle, bool write, uint32_t addr, uint
     bool map = addr >= reg::kMapSel && addr <= reg::kMapCtrl;
     bool table = addr >= reg::kInit && addr < reg::kInit + 8 * kInitEntries;
     if (write && init_started_ && (timing || map || table)) hit(kApbLockedWrite);
+    bool row_hammer = addr == reg::kRhCtrl || addr == reg::kRhThreshold || addr == reg::kRhWindow ||
+                      addr == reg::kTimingRfm;
+    if (write && init_started_ && row_hammer) hit(kRhLockedWrite);
     return;
   }
   if (!write) {
     if (addr == reg::kStatus && (data & reg::kStatusInitDone)) init_done_ = true;
+    if (addr == reg::kRhStatus && (data & reg::kRhStatusOverflow)) hit(kRhOverflowReported);
     return;
   }
+  if (addr == reg::kRefresh) all_bank_ = data & 1;
   map_.apply_register(addr, data);
   if (addr >= reg::kInit && addr < reg::kInit + 8 * kInitEntries && !init_started_) hit(kInitCustomTable);
 
@@ -649,6 +667,7 @@ inline void CoverMonitor::power(const DramCommand& command) {
   switch (command.op) {
     case DramOp::kPde:
       hit(kPowerDownEntry);
+      if (last_rfm_cycle_ && command.cycle <= last_rfm_cycle_ + kRfmBeforeEntry) hit(kRfmBeforePowerEntry);
       if (closed_for_idle_) hit(kPdPagesOpen);
       break;
     case DramOp::kPdx:
@@ -661,6 +680,7 @@ inline void CoverMonitor::power(const DramCommand& command) {
       break;
     case DramOp::kSre:
       hit(kSrEntry);
+      if (last_rfm_cycle_ && command.cycle <= last_rfm_cycle_ + kRfmBeforeEntry) hit(kRfmBeforePowerEntry);
       if (sr_requested_ && sr_traffic_) hit(kSrUnderTraffic);
       sr_traffic_ = false;
       sr_window_closed_ = true;
@@ -688,6 +708,7 @@ inline void CoverMonitor::row(const DramCommand& command) {
       bank.late_hit = false;
       if (bank.refresh_ready && command.cycle <= bank.refresh_ready + 1) hit(kActAfterRefresh);
       bank.refresh_ready = 0;
+      bank.closed_by_pre = false;
       bank.act_cycle = command.cycle;
       bank.row = command.row;
       bank.columns = 0;
@@ -699,6 +720,7 @@ inline void CoverMonitor::row(const DramCommand& command) {
     case DramOp::kPre: {
       Bank& bank = banks[command.bank];
       if (bank.row >= 0) {
+        bank.closed_by_pre = true;
         auto pending = page_writes_pending_.find(page_key(pc, command.bank, bank.row));
         if (mode_ == reg::kModeAdaptive && pending != page_writes_pending_.end() && pending->second) {
           hit(kPreWithWriteHits);
@@ -723,7 +745,22 @@ inline void CoverMonitor::row(const DramCommand& command) {
       if (after_init) hit(kRefreshPerBank);
       if (pdx_pending_refresh_) hit(kPdExitRefresh);
       pdx_pending_refresh_ = false;
+      if (banks[command.bank].rfm_cycle && command.cycle <= banks[command.bank].rfm_cycle + kRfmNear) {
+        hit(kRfmNearRefresh);
+      }
+      banks[command.bank].refpb_cycle = command.cycle;
       break;
+    case DramOp::kRfm: {
+      Bank& bank = banks[command.bank];
+      hit(kRfmIssued);
+      if (bank.closed_by_pre) hit(kRfmClosesOpenPage);
+      if (bank.refpb_cycle && command.cycle <= bank.refpb_cycle + kRfmNear) hit(kRfmNearRefresh);
+      if (all_bank_) hit(kRfmAllBankMode);
+      bank.rfm_cycle = command.cycle;
+      last_rfm_cycle_ = command.cycle;
+      closed_for_idle_ = false;
+      break;
+    }
     case DramOp::kRefAb: {
       bool waiting = false;
       for (int index = 0; index < kNumBanks; index++) {
