@@ -454,6 +454,55 @@ ones that need it fail and are listed as known issues, so only the model runs co
      - A completion takes no data-bus slot and needs no batch, so it goes in either direction.
      - ``ecc_scrub_ue_read_waits``, ``rmw_complete_dir`` (``make model``)
 
+Review of row-hammer protection
+-------------------------------
+
+One reviewer read the requirements and the plan with row-hammer protection (per-row activate
+counting and refresh management). The reviewer checked the sizing rule, the spillover bound after a
+count is set back, the bits and gate depth of the tables, and a mitigation meeting an urgent
+refresh, a held page, a bypass-limited bank, an RMW read, a scrub and the power states, and found no
+hang or clock failure there. R29 to R31 are the findings. The specification took the fixes before
+the RTL was written (section Row-hammer protection and the revised section Read latency bound).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R29
+     - T is about 11,000. Early in a window one port takes rows R1 to R40 of bank 0 to T - 1 each,
+       and all stay tracked. It then queues one read of each and a read X of bank 0 behind them.
+       Each ACT of Ri owes a mitigation, so X waits for 40 closes and 40 tRFM, not the one that T
+       and tRC suggest. The RFMs also take row slots and tFAW slots from the other banks.
+     - Latency bound broken
+     - The bound charges one mitigation (the urgent close and tRFM) for every ACT to the read's
+       bank that it already counts, and one row slot and one tFAW slot per RFM against the ACTs of
+       other banks in the wait.
+     - ``rh_mitigations_ahead``, with every read held to the bound for the programmed values
+   * - R30
+     - Four entries and T = 4. Rows A to O bring the spillover count S to 3 = T - 1 with every
+       entry at 3. Each ACT to a new row then replaces an entry, reaches 4, owes an RFM and drops
+       back to 3. S never reaches T, so no status, counter or ``irq`` reports it while each such ACT
+       costs a PRE and tRFM.
+     - Status never reported, bandwidth loss unnoticed
+     - Overflow is flagged when S reaches T - 1, the point from which every ACT to an untracked row
+       owes a mitigation. The sizing rule is stated as the condition for never reaching it.
+     - ``rh_many_sided_overflow`` (flag, counter and ``irq`` predicted by the harness's tracker),
+       ``rh_many_sided`` (inside the rule, no flag), ``unit/rh_tracker``, the tracker proof of
+       ``make formal``
+   * - R31
+     - tRRD_L is 4 CK. RFM(b) is picked in cycle N and sent in N + 1. The search of N + 1 still sees
+       b owed and idle and picks a second RFM(b), or a REFPB(b), inside tRFM.
+     - Timing violation, counter and prediction mismatch
+     - A bank given an RFM is neither free, refreshable nor eligible for another RFM in the next
+       search, tRFM applies from the pick, and the request is masked while the issue register
+       holds an RFM.
+     - ``rh_rrd_minimum_refresh``, ``rh_refresh_urgent``, ``unit/pc_timing``, ``unit/bank_timing``
+
 Review of the code
 ------------------
 
@@ -689,6 +738,26 @@ Every test checks data and response order, every DRAM rule and the refresh debt.
   the cases E1 to E5 and M1 to M12, the scrub walk and interval, power states and resets with RMW
   reads and scrubs in flight, random mixes, and the four target workloads. ``ecc_scrub_watch_selftest``
   shows that the scrub monitor reports a broken walk or a wrong write-back.
+- ``rh_single_sided``, ``rh_double_sided``, ``rh_many_sided``, ``rh_many_sided_overflow``: row
+  hammering of one row, of the two rows around a victim and of rows two apart, and of more
+  aggressors than a table holds, inside and outside the sizing rule. Every RFM, the overflow flag,
+  its counter and ``irq`` are predicted by the harness's own tracker, and the DRAM model holds every
+  row to the disturbance bound.
+- ``rh_hidden_aggressors``, ``rh_open_page_hits``: aggressors in the random mix on all four ports,
+  and thousands of hits to an open aggressor page with few ACTs.
+- ``rh_mitigations_ahead``: R29, with every read checked against the latency bound.
+- ``rh_rrd_minimum_refresh``, ``rh_refresh_urgent``: R31, RFMs meeting due and urgent per-bank
+  refreshes with tRRD_S and tRRD_L at their minimum.
+- ``rh_held_page``, ``rh_bypass_limited``: a mitigation owed on a page held open by queued hits
+  and pending beats, and on a bypass-limited bank.
+- ``rh_power_down_owed``, ``rh_self_refresh_owed``: power-down and self-refresh requested with a
+  mitigation owed.
+- ``rh_window_end``, ``rh_reset_mid_hammer``: a window end in mid-hammer, and reset in mid-hammer
+  with accesses in the first cycle after reset.
+- ``rh_registers``, ``rh_disabled``: the lock and the refused values of the row-hammer registers,
+  and hammering with RH_CTRL.EN clear, which sends no RFM.
+- ``rh_random_mix``, ``rh_random_mix_stress``, ``rh_ecc_scrub_random_mix``: the random mixes, their
+  disturbed variants and the ECC mix with RMW and scrub traffic, at a small T and window.
 - ``dram_selftest``, ``dram_checker_in_loop``, ``ref_model_selftest``: the DRAM model flags every
   rule broken on purpose, also with the controller in the loop, and the reference model judges its
   own cases.
@@ -820,4 +889,12 @@ Point                             Event
 ``bypass_consecutive_hits``       A column hit that bypasses a waiting request comes in the cycle after a hit to its bank.
 ``bypass_limit_hits_waiting``     A request reaches the bypass limit while a younger hit to its bank waits.
 ``raw_partial_release_at_once``   A read behind a partial write issues within the turnaround and two cycles of that write.
+``rfm_issued``                    An RFM issues.
+``rfm_closes_open_page``          An RFM goes to a bank whose open page was closed by a PRE, with no ACT in between.
+``rfm_near_refresh``              An RFM and a REFPB of one bank come within 64 cycles of each other, in either order.
+``rfm_before_power_entry``        PDE or SRE is placed within 256 cycles after an RFM.
+``rfm_all_bank_mode``             An RFM issues while REFRESH.ALL_BANK is set.
+``rh_overflow_reported``          A read of RH_STATUS returns an overflow bit set.
+``rh_locked_write``               A write to RH_CTRL, RH_THRESHOLD, RH_WINDOW or tRFM after initialization started gets
+                                  PSLVERR.
 ================================  ============================================================================================
