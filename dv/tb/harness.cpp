@@ -715,10 +715,11 @@ void Harness::finish() {
 void Harness::report() const {
   const DramModel& dram = *dram_;
   printf("RH disturbance: largest count %llu (bound %llu there, %.4f of it), largest share of the bound %.4f, "
-         "%llu above the bound\n",
+         "%llu above the bound%s\n",
          (unsigned long long)dram.max_disturbance(), (unsigned long long)dram.max_disturbance_bound(),
          dram.max_disturbance_bound() ? double(dram.max_disturbance()) / double(dram.max_disturbance_bound()) : 0.0,
-         dram.max_disturbance_ratio(), (unsigned long long)dram.disturbance_violations());
+         dram.max_disturbance_ratio(), (unsigned long long)dram.disturbance_violations(),
+         dram.row_hammer().enable ? "" : ", not checked with RH_CTRL.EN clear");
   for (int pc = 0; pc < kNumPc; pc++) {
     printf("RH PC%d: %llu ACTs counted, RFM predicted %llu, seen %llu, overflow events %llu\n", pc,
            (unsigned long long)tracker_->activates_counted(pc), (unsigned long long)tracker_->rfm_predicted(pc),
