@@ -497,9 +497,9 @@ SBM_REGISTER_TEST("rh_refresh_urgent", RhRefreshUrgent);
 // mitigation, which must close the page, with the RFM soon after that ACT.
 //
 // With kLimited the hammered row is q = r + 2 instead, and BYPASS_LIMIT is 1. Once the hits of r
-// flow, port 3 reads q, a hit passes it and the bank becomes bypass-limited. The ACT of q that
-// follows owes the mitigation while the bank is still limited, so the close may take the page
-// before the column of that read, which then needs another ACT.
+// flow, port 3 reads q, a hit passes it and the bank becomes bypass-limited, which CNT_DISABLE
+// shows. The ACT of q that follows owes the mitigation while the bank is still limited, so the
+// close may take the page before the column of that read, which then needs another ACT.
 template <bool kLimited>
 class RhOpenPageMitigation : public RowHammerTest {
   void run(Harness& h) override {
@@ -526,6 +526,7 @@ class RhOpenPageMitigation : public RowHammerTest {
       size_t before = h.rh().mitigations().size();
 
       mode(h, reg::kModeAdaptive, kLimited ? 1 : 8, 63);
+      uint32_t disabled = h.apb_read(reg::kCntDisable);
       for (int p = 0; p < kNumPorts; p++) {
         auto d = std::make_shared<Draw>(port_seed(h.seed(), p) + uint64_t(round) * 31);
         auto left = std::make_shared<int>(p == 3 ? (kLimited ? 1 : 0) : 60);
@@ -537,13 +538,8 @@ class RhOpenPageMitigation : public RowHammerTest {
           return true;
         });
       }
-      bool passed = false;
-      for (int i = 0; i < 40000 && !(traffic_.exhausted() && h.all_masters_idle()); i++) {
-        cycles(h, 1);
-        passed |= bypass_.most_waiting() >= 1;
-      }
-      settle(h, 1000, "stream to the hammered row");
-      limited += passed;
+      settle(h, 40000, "stream to the hammered row");
+      limited += h.apb_read(reg::kCntDisable) != disabled;
       h.wait_mitigations(4000);
 
       const auto& list = h.rh().mitigations();
@@ -565,8 +561,8 @@ class RhOpenPageMitigation : public RowHammerTest {
       h.note("port 3 reads checked for bypasses: %llu, most %u", (unsigned long long)bypass_.checked(), bypass_.worst());
       expect(h, bypass_.checked() == uint64_t(kRounds), "%llu of %d port 3 reads matched to their RD",
              (unsigned long long)bypass_.checked(), kRounds);
-      expect(h, limited >= kRounds / 2, "the read of the hammered row was passed, limiting its bank, in only %d of %d "
-             "rounds", limited, kRounds);
+      expect(h, limited >= kRounds / 2, "CNT_DISABLE shows the bank bypass-limited in only %d of %d rounds", limited,
+             kRounds);
     }
     check_counters(h);
   }
