@@ -143,9 +143,15 @@ class RowHammerTest : public CheckedTest {
     h.apb_write_ok(reg::kPolicy, reg::policy(page_mode, bypass_limit, hold));
   }
 
-  // Drains the ports, then waits until no mitigation is owed
+  // Drains the ports, then runs until 200 cycles pass with no ACT and no mitigation is owed. Writes
+  // get their B from the queue, so they can still open rows after the ports are idle.
   void finish_hammer(Harness& h, const char* what) {
     settle(h, 200000, what);
+    for (int tries = 0; tries < 50; tries++) {
+      uint64_t acts = log_.act_list.size();
+      cycles(h, 200);
+      if (log_.act_list.size() == acts && h.rh().owed_count() == 0) break;
+    }
     expect(h, h.wait_mitigations(4000), "%s: a mitigation is still owed 4000 cycles after the ports drained", what);
     cycles(h, 16);
   }
@@ -201,7 +207,7 @@ class RowHammerTest : public CheckedTest {
 
 // SINGLE-SIDED HAMMERING
 // Four ports read one row of PC0 bank b in closed mode, so each read is an ACT, over about two
-// windows of 2 tREFI. Every RFM must name that row, and CNT_RFM must count them.
+// windows of 2 tREFI. Every RFM must name that row, and CNT_RFM must count each one in time.
 class RhSingleSided : public RowHammerTest {
   void run(Harness& h) override {
     rh_.threshold = 16;
@@ -212,7 +218,16 @@ class RhSingleSided : public RowHammerTest {
     int bank = int(draw.below(kNumBanks));
     int row = 2 + int(draw.below(kNumRows - 4));
     hammer(h, 0, bank, {row}, 320);
+
+    // CNT_RFM is read all through the hammer, so the harness checks when each RFM is counted
+    uint64_t reads = 0;
+    while (!traffic_.exhausted() || !h.all_masters_idle()) {
+      cycles(h, 1);
+      h.apb_read(reg::cnt_rfm(0));
+      reads++;
+    }
     finish_hammer(h, "single-sided");
+    h.note("CNT_RFM[0] read %llu times during the hammer", (unsigned long long)reads);
 
     uint64_t acts = log_.act_count(0, bank, row);
     h.note("row %d of bank %d: %llu ACT, %llu RFM", row, bank, (unsigned long long)acts,
