@@ -179,14 +179,14 @@ class RowHammerTest : public CheckedTest {
   // Runs until a new window has started, so that a hammer phase has the whole window
   void next_window(Harness& h) {
     const RowHammerTracker& tracker = h.rh();
-    uint64_t current = tracker.window_of_search(h.cycle());
+    uint64_t current = tracker.window_of_cycle(h.cycle());
     uint64_t end = tracker.window_end(current);
     if (h.cycle() <= end) cycles(h, end - h.cycle() + 1);
   }
 
   uint64_t window_left(Harness& h) const {
     const RowHammerTracker& tracker = h.rh();
-    uint64_t end = tracker.window_end(tracker.window_of_search(h.cycle()));
+    uint64_t end = tracker.window_end(tracker.window_of_cycle(h.cycle()));
     return end > h.cycle() ? end - h.cycle() : 0;
   }
 
@@ -688,9 +688,9 @@ class RhMitigationsAhead : public RowHammerTest {
              "row %d: %llu ACTs, estimate %u, want T - 1", row, (unsigned long long)log_.act_count(0, 0, row),
              tracker.estimate(0, 0, row));
     }
-    expect(h, tracker.window_of_search(h.cycle()) == 1 && window_left(h) > 2500 && log_.rfms.empty(),
+    expect(h, tracker.window_of_cycle(h.cycle()) == 1 && window_left(h) > 2500 && log_.rfms.empty(),
            "the case is not met: window %llu with %llu cycles left, %zu RFMs so far",
-           (unsigned long long)tracker.window_of_search(h.cycle()), (unsigned long long)window_left(h), log_.rfms.size());
+           (unsigned long long)tracker.window_of_cycle(h.cycle()), (unsigned long long)window_left(h), log_.rfms.size());
 
     int x = base + 5 * kRows + 3;
     for (int row : rows) h.axi(0).read_incr(uint8_t(draw.below(kIdCount)), page_address(0, 0, row, int(draw.below(kNumCols))), 1);
@@ -756,7 +756,7 @@ class RhWindowEnd : public RowHammerTest {
         owed_over++;
       }
     }
-    windows = tracker.window_of_search(h.cycle());
+    windows = tracker.window_of_cycle(h.cycle());
     h.note("%llu windows, %llu ACTs chosen in the last three cycles of a window, %llu mitigations sent in the window "
            "after their ACT", (unsigned long long)windows, (unsigned long long)late, (unsigned long long)owed_over);
     expect(h, windows >= 3, "the hammer crossed only %llu windows", (unsigned long long)windows);
