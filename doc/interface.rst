@@ -2024,7 +2024,9 @@ Counters
 Every counter is read-only and 32 bits wide and wraps, except the 64-bit cycle counter. A read of
 CNT_CYCLE_LO captures the upper half, which the next read of CNT_CYCLE_HI returns. CTRL.CNT_CLEAR
 sets every counter to zero in the cycle after the write, and events of that cycle are lost. An event
-is counted a fixed number of cycles before its command appears on the DFI.
+is counted a fixed number of cycles from its command on the DFI. A read of CNT_ACT or
+CNT_RFM whose access phase is in cycle a includes a command that reaches the DFI in cycle t exactly
+when a >= t + 4 - D, with D the command delay of section Scheduling.
 
 ==================  ======================  ================================================================
 Register            Address                 Counts

@@ -42,7 +42,7 @@ class RowHammerTracker {
     uint64_t early;
     uint64_t late;
   };
-  static constexpr Visibility kRfmVisible = {4, 1};
+  static constexpr Visibility kRfmVisible = {4, 2};
   static constexpr Visibility kOverflowVisible = {1, 6};
   static constexpr uint64_t kSlack = 8;   // cycles after which a read or irq sample is checked
   static constexpr uint64_t kActSpacing = 4;   // cycles from an ACT to the next ACT or its RFM, same bank
