@@ -748,6 +748,7 @@ Every test checks data and response order, every DRAM rule and the refresh debt.
 - ``rh_mitigations_ahead``: R29, with every read checked against the latency bound.
 - ``rh_rrd_minimum_refresh``, ``rh_refresh_urgent``: R31, RFMs meeting due and urgent per-bank
   refreshes with tRRD_S and tRRD_L at their minimum.
+- ``rh_all_bank``: mitigations owed around every REFAB in all-bank refresh mode.
 - ``rh_held_page``, ``rh_bypass_limited``: a mitigation owed on a page held open by queued hits
   and pending beats, and on a bypass-limited bank.
 - ``rh_power_down_owed``, ``rh_self_refresh_owed``: power-down and self-refresh requested with a

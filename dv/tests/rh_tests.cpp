@@ -61,8 +61,11 @@ class RowLog : public Listener {
       case DramOp::kPre:
         open[command.bank] = -1;
         break;
-      case DramOp::kPrea:
       case DramOp::kRefAb:
+        refabs[command.pc]++;
+        std::fill(open, open + kNumBanks, -1);
+        break;
+      case DramOp::kPrea:
         std::fill(open, open + kNumBanks, -1);
         break;
       case DramOp::kRd:
@@ -95,6 +98,7 @@ class RowLog : public Listener {
   std::vector<uint64_t> pde, sre;
   uint64_t activates[kNumPc] = {};
   uint64_t rfm_since_reset[kNumPc] = {};
+  uint64_t refabs[kNumPc] = {};
 
  private:
   int open_[kNumPc][kNumBanks];
@@ -504,6 +508,47 @@ using RhTimingMinimum = RhRefreshMeeting<false>;
 using RhRefreshUrgent = RhRefreshMeeting<true>;
 SBM_REGISTER_TEST("rh_rrd_minimum_refresh", RhTimingMinimum);
 SBM_REGISTER_TEST("rh_refresh_urgent", RhRefreshUrgent);
+
+// ALL-BANK REFRESH MODE
+// The random rows of the refresh meeting on both pseudo-channels, with T 2 and REFRESH.ALL_BANK set.
+// RFM stays per bank, both pseudo-channels still refresh in the same cycle (the DRAM model checks
+// it), and the debt stays within its limit while mitigations are owed around every REFAB.
+class RhAllBank : public RowHammerTest {
+  void run(Harness& h) override {
+    refresh_.all_bank = true;
+    timing_.refi = 2048;
+    rh_.threshold = 2;
+    rh_.window = 3;
+    init_rh(h);
+    mode(h, reg::kModeClosed);
+    for (int p = 0; p < kNumPorts; p++) {
+      auto d = std::make_shared<Draw>(port_seed(h.seed(), p));
+      int pc = p % kNumPc;
+      int first = int(d->below(kNumRows / 2)) * 2;
+      auto left = std::make_shared<int>(500);
+      traffic_.set_source(p, [=](Access& access) {
+        if ((*left)-- <= 0) return false;
+        int bank = int(d->below(kNumBanks));
+        int row = first + 4 * int(d->below(2)) + bank;
+        access = read_access(uint8_t(d->below(kIdCount)), page_address(pc, bank, row, int(d->below(kNumCols))));
+        return true;
+      });
+    }
+    finish_hammer(h, "all-bank refresh");
+    h.note("all-bank mode: %llu and %llu RFMs, %llu and %llu REFABs", (unsigned long long)log_.rfm_count(0),
+           (unsigned long long)log_.rfm_count(1), (unsigned long long)log_.refabs[0],
+           (unsigned long long)log_.refabs[1]);
+    for (int pc = 0; pc < kNumPc; pc++) {
+      expect(h, log_.rfm_count(pc) >= 100, "PC%d: only %llu RFMs", pc, (unsigned long long)log_.rfm_count(pc));
+      expect(h, log_.refabs[pc] >= 4, "PC%d: only %llu REFABs", pc, (unsigned long long)log_.refabs[pc]);
+    }
+    expect(h, log_.refreshes.empty(), "%zu REFPBs in all-bank mode", log_.refreshes.size());
+    expect(h, h.dram().max_refresh_debt() <= int64_t(refresh_.postpone_limit), "refresh debt reached %lld",
+           (long long)h.dram().max_refresh_debt());
+    check_counters(h);
+  }
+};
+SBM_REGISTER_TEST("rh_all_bank", RhAllBank);
 
 // MITIGATION ON A PAGE KEPT OPEN
 // Row r of PC0 bank b is taken to T - 1 ACTs in closed mode early in a window. Then, in adaptive
