@@ -194,6 +194,23 @@ class RowHammerTest : public CheckedTest {
     return end > h.cycle() ? end - h.cycle() : 0;
   }
 
+  // Each port reads random columns of two rows in each of the 16 banks of its pseudo-channel
+  void two_rows_per_bank(Harness& h, int reads) {
+    for (int p = 0; p < kNumPorts; p++) {
+      auto d = std::make_shared<Draw>(port_seed(h.seed(), p));
+      int pc = p % kNumPc;
+      int first = int(d->below(kNumRows / 2)) * 2;
+      auto left = std::make_shared<int>(reads);
+      traffic_.set_source(p, [=](Access& access) {
+        if ((*left)-- <= 0) return false;
+        int bank = int(d->below(kNumBanks));
+        int row = first + 4 * int(d->below(2)) + bank;
+        access = read_access(uint8_t(d->below(kIdCount)), page_address(pc, bank, row, int(d->below(kNumCols))));
+        return true;
+      });
+    }
+  }
+
   // Closed mode, so that every read opens its row
   void hammer(Harness& h, int pc, int bank, const std::vector<int>& rows, uint64_t reads, unsigned ports = kNumPorts) {
     for (unsigned p = 0; p < ports; p++) {
@@ -466,19 +483,7 @@ class RhRefreshMeeting : public RowHammerTest {
     rh_.window = kUrgent ? 8 : 3;
     init_rh(h);
     mode(h, reg::kModeClosed);
-    for (int p = 0; p < kNumPorts; p++) {
-      auto d = std::make_shared<Draw>(port_seed(h.seed(), p));
-      int pc = p % kNumPc;
-      int first = int(d->below(kNumRows / 2)) * 2;
-      auto left = std::make_shared<int>(500);
-      traffic_.set_source(p, [=](Access& access) {
-        if ((*left)-- <= 0) return false;
-        int bank = int(d->below(kNumBanks));
-        int row = first + 4 * int(d->below(2)) + bank;
-        access = read_access(uint8_t(d->below(kIdCount)), page_address(pc, bank, row, int(d->below(kNumCols))));
-        return true;
-      });
-    }
+    two_rows_per_bank(h, 500);
     finish_hammer(h, "refresh meeting");
 
     // REFPB and RFM of one bank with no ACT between them
@@ -521,19 +526,7 @@ class RhAllBank : public RowHammerTest {
     rh_.window = 3;
     init_rh(h);
     mode(h, reg::kModeClosed);
-    for (int p = 0; p < kNumPorts; p++) {
-      auto d = std::make_shared<Draw>(port_seed(h.seed(), p));
-      int pc = p % kNumPc;
-      int first = int(d->below(kNumRows / 2)) * 2;
-      auto left = std::make_shared<int>(500);
-      traffic_.set_source(p, [=](Access& access) {
-        if ((*left)-- <= 0) return false;
-        int bank = int(d->below(kNumBanks));
-        int row = first + 4 * int(d->below(2)) + bank;
-        access = read_access(uint8_t(d->below(kIdCount)), page_address(pc, bank, row, int(d->below(kNumCols))));
-        return true;
-      });
-    }
+    two_rows_per_bank(h, 500);
     finish_hammer(h, "all-bank refresh");
     h.note("all-bank mode: %llu and %llu RFMs, %llu and %llu REFABs", (unsigned long long)log_.rfm_count(0),
            (unsigned long long)log_.rfm_count(1), (unsigned long long)log_.refabs[0],
