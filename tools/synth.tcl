@@ -64,6 +64,7 @@ if {$top eq "sbm_top"} {
     bank_timing *u_bank_timing.*
     scheduler *u_scheduler.*
     refresh *u_refresh.*
+    rh_tracker *u_rh_tracker.*
     read_return u_read_return.*
     registers u_regs.*
     init_power u_init_power.*
