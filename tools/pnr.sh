@@ -71,12 +71,13 @@ else
 fi
 
 # RESET FROM X
-# Outputs in PNR_PAYLOAD are qualified by a valid output of the unit and are not checked. The
-# register-file macros run from their simulation models.
+# Outputs in PNR_PAYLOAD are qualified by a valid output of the unit and are not checked. Inputs
+# in PNR_RESET_ONES are held at all ones instead of zero. The register-file macros run from their
+# simulation models.
 reset=none
 if [ -f "$results/6_final.v" ]; then
   if python3 tools/reset_from_x.py "$unit" "$results/6_final.v" "$out/reset_x" \
-      --payload ${PNR_PAYLOAD:-} --models $(cat rtl/sbm_macro_models.f); then
+      --payload ${PNR_PAYLOAD:-} --ones ${PNR_RESET_ONES:-} --models $(cat rtl/sbm_macro_models.f); then
     reset=known
   else
     reset=unknown

@@ -28,7 +28,7 @@ def read_ports(netlist, top):
     return ports
 
 
-def testbench(top, ports, payload):
+def testbench(top, ports, payload, ones):
     lines = ["`timescale 1ps/1ps", "module tb_reset_from_x;"]
     outputs = [(width, name) for direction, width, name in ports
                if direction == "output" and name not in payload]
@@ -41,6 +41,8 @@ def testbench(top, ports, payload):
             lines.append(f"  logic {name} = 1'b0;")
         elif name == RESET:
             lines.append(f"  logic {name} = 1'b1;")
+        elif name in ones:
+            lines.append(f"  logic {width} {name} = '1;")
         else:
             lines.append(f"  logic {width} {name} = '0;")
     for width, name in outputs:
@@ -100,6 +102,8 @@ def main():
     parser.add_argument("--models", nargs="*", default=[], help="more model files, such as macros")
     parser.add_argument("--payload", nargs="*", default=[],
                         help="outputs qualified by a valid output, left out of the check")
+    parser.add_argument("--ones", nargs="*", default=[],
+                        help="inputs held at all ones rather than zero, such as an enable")
     args = parser.parse_args()
 
     out = Path(args.out)
@@ -109,7 +113,10 @@ def main():
     unknown = set(args.payload) - {name for _, _, name in ports}
     if unknown:
         sys.exit(f"reset_from_x: no output named {' '.join(sorted(unknown))}")
-    bench.write_text(testbench(args.top, ports, set(args.payload)))
+    unknown = set(args.ones) - {name for direction, _, name in ports if direction == "input"}
+    if unknown:
+        sys.exit(f"reset_from_x: no input named {' '.join(sorted(unknown))}")
+    bench.write_text(testbench(args.top, ports, set(args.payload), set(args.ones)))
 
     cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
     models = sorted(str(path) for path in cells.glob("asap7sc7p5t_*_RVT_*.v"))
