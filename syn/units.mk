@@ -44,3 +44,7 @@ PNR_PAYLOAD_sbm_regs := apb_prdata
 PNR_PAYLOAD_write_queue := wq_view wq_issue wq_raw_resp wq_wbuf_data wq_wbuf_strb wq_rmw_insert
 PNR_PAYLOAD_sbm_read_queue := rq_view rq_issue
 PNR_PAYLOAD_sbm_read_return_pc := ram_wr_slot ram_wr_data rr_fill_data rr_fill_err rr_rmw_fill
+
+# Inputs held at all ones in the check after reset. Every output of the tracker is gated by the
+# enable in cfg, so with cfg at zero its outputs are known before reset and the check shows nothing.
+PNR_RESET_ONES_sbm_rh_tracker := cfg
