@@ -52,7 +52,7 @@ report_checks -as_given -path_count 200 -format end > $out_dir/endpoints.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 
-# Worst paths into each unit of the top level
+# Worst paths into and out of each unit of the top level
 if {$top eq "sbm_top"} {
   set units {
     axi_port *u_axi_port.*
@@ -73,6 +73,7 @@ if {$top eq "sbm_top"} {
   file mkdir $out_dir/units
   foreach {unit pattern} $units {
     report_checks -as_given -to $pattern -path_count 10 > $out_dir/units/$unit.txt
+    report_checks -as_given -from $pattern -path_count 10 > $out_dir/units/from_$unit.txt
   }
   report_checks -as_given -to [all_outputs] -path_count 10 > $out_dir/units/outputs.txt
 }
