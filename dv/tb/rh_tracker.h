@@ -45,6 +45,7 @@ class RowHammerTracker {
   static constexpr Visibility kRfmVisible = {4, 1};
   static constexpr Visibility kOverflowVisible = {1, 6};
   static constexpr uint64_t kSlack = 8;   // cycles after which a read or irq sample is checked
+  static constexpr uint64_t kActSpacing = 4;   // cycles from an ACT to the next ACT or its RFM, same bank
 
   RowHammerTracker();
 
@@ -62,7 +63,8 @@ class RowHammerTracker {
   uint64_t start_cycle() const { return start_; }    // window cycle 0
   int command_delay() const { return delay_; }       // D
   uint64_t window_end(uint64_t k) const;             // last cycle of window k >= 1
-  uint64_t window_of_search(uint64_t search_cycle) const;
+  uint64_t window_of_cycle(uint64_t cycle) const;           // window whose cycles include this one
+  uint64_t window_of_search(uint64_t search_cycle) const;   // window an ACT chosen in this cycle counts in
   uint64_t window() const { return window_; }        // window of the last ACT counted
 
   // Table state
@@ -83,6 +85,7 @@ class RowHammerTracker {
   bool overflow_status(int pc) const { return status_[pc]; }   // RH_STATUS.OVERFLOW[pc] after the last event seen
   bool irq_term() const { return config_.overflow_irq && (status_[0] || status_[1]); }
   uint64_t register_checks() const { return register_checks_; }
+  uint64_t irq_checks() const { return irq_checks_; }
 
  private:
   struct Bank {
@@ -129,6 +132,7 @@ class RowHammerTracker {
 
   Bank banks_[kNumPc][kNumBanks];
   int owed_[kNumPc][kNumBanks];          // index into mitigations_, -1 when none
+  uint64_t last_act_[kNumPc][kNumBanks];
   uint64_t activates_[kNumPc] = {};
   uint64_t predicted_[kNumPc] = {};
   uint64_t seen_[kNumPc] = {};
