@@ -143,9 +143,15 @@ class RowHammerTest : public CheckedTest {
     h.apb_write_ok(reg::kPolicy, reg::policy(page_mode, bypass_limit, hold));
   }
 
-  // Drains the ports, then waits until no mitigation is owed
+  // Drains the ports, then runs until 200 cycles pass with no ACT and no mitigation is owed. Writes
+  // get their B from the queue, so they can still open rows after the ports are idle.
   void finish_hammer(Harness& h, const char* what) {
     settle(h, 200000, what);
+    for (int tries = 0; tries < 50; tries++) {
+      uint64_t acts = log_.act_list.size();
+      cycles(h, 200);
+      if (log_.act_list.size() == acts && h.rh().owed_count() == 0) break;
+    }
     expect(h, h.wait_mitigations(4000), "%s: a mitigation is still owed 4000 cycles after the ports drained", what);
     cycles(h, 16);
   }
@@ -173,14 +179,14 @@ class RowHammerTest : public CheckedTest {
   // Runs until a new window has started, so that a hammer phase has the whole window
   void next_window(Harness& h) {
     const RowHammerTracker& tracker = h.rh();
-    uint64_t current = tracker.window_of_search(h.cycle());
+    uint64_t current = tracker.window_of_cycle(h.cycle());
     uint64_t end = tracker.window_end(current);
     if (h.cycle() <= end) cycles(h, end - h.cycle() + 1);
   }
 
   uint64_t window_left(Harness& h) const {
     const RowHammerTracker& tracker = h.rh();
-    uint64_t end = tracker.window_end(tracker.window_of_search(h.cycle()));
+    uint64_t end = tracker.window_end(tracker.window_of_cycle(h.cycle()));
     return end > h.cycle() ? end - h.cycle() : 0;
   }
 
@@ -201,7 +207,7 @@ class RowHammerTest : public CheckedTest {
 
 // SINGLE-SIDED HAMMERING
 // Four ports read one row of PC0 bank b in closed mode, so each read is an ACT, over about two
-// windows of 2 tREFI. Every RFM must name that row, and CNT_RFM must count them.
+// windows of 2 tREFI. Every RFM must name that row, and CNT_RFM must count each one in time.
 class RhSingleSided : public RowHammerTest {
   void run(Harness& h) override {
     rh_.threshold = 16;
@@ -212,7 +218,16 @@ class RhSingleSided : public RowHammerTest {
     int bank = int(draw.below(kNumBanks));
     int row = 2 + int(draw.below(kNumRows - 4));
     hammer(h, 0, bank, {row}, 320);
+
+    // CNT_RFM is read all through the hammer, so the harness checks when each RFM is counted
+    uint64_t reads = 0;
+    while (!traffic_.exhausted() || !h.all_masters_idle()) {
+      cycles(h, 1);
+      h.apb_read(reg::cnt_rfm(0));
+      reads++;
+    }
     finish_hammer(h, "single-sided");
+    h.note("CNT_RFM[0] read %llu times during the hammer", (unsigned long long)reads);
 
     uint64_t acts = log_.act_count(0, bank, row);
     h.note("row %d of bank %d: %llu ACT, %llu RFM", row, bank, (unsigned long long)acts,
@@ -497,9 +512,9 @@ SBM_REGISTER_TEST("rh_refresh_urgent", RhRefreshUrgent);
 // mitigation, which must close the page, with the RFM soon after that ACT.
 //
 // With kLimited the hammered row is q = r + 2 instead, and BYPASS_LIMIT is 1. Once the hits of r
-// flow, port 3 reads q, a hit passes it and the bank becomes bypass-limited. The ACT of q that
-// follows owes the mitigation while the bank is still limited, so the close may take the page
-// before the column of that read, which then needs another ACT.
+// flow, port 3 reads q, a hit passes it and the bank becomes bypass-limited, which CNT_DISABLE
+// shows. The ACT of q that follows owes the mitigation while the bank is still limited, so the
+// close may take the page before the column of that read, which then needs another ACT.
 template <bool kLimited>
 class RhOpenPageMitigation : public RowHammerTest {
   void run(Harness& h) override {
@@ -526,6 +541,7 @@ class RhOpenPageMitigation : public RowHammerTest {
       size_t before = h.rh().mitigations().size();
 
       mode(h, reg::kModeAdaptive, kLimited ? 1 : 8, 63);
+      uint32_t disabled = h.apb_read(reg::kCntDisable);
       for (int p = 0; p < kNumPorts; p++) {
         auto d = std::make_shared<Draw>(port_seed(h.seed(), p) + uint64_t(round) * 31);
         auto left = std::make_shared<int>(p == 3 ? (kLimited ? 1 : 0) : 60);
@@ -537,13 +553,8 @@ class RhOpenPageMitigation : public RowHammerTest {
           return true;
         });
       }
-      bool passed = false;
-      for (int i = 0; i < 40000 && !(traffic_.exhausted() && h.all_masters_idle()); i++) {
-        cycles(h, 1);
-        passed |= bypass_.most_waiting() >= 1;
-      }
-      settle(h, 1000, "stream to the hammered row");
-      limited += passed;
+      settle(h, 40000, "stream to the hammered row");
+      limited += h.apb_read(reg::kCntDisable) != disabled;
       h.wait_mitigations(4000);
 
       const auto& list = h.rh().mitigations();
@@ -565,8 +576,8 @@ class RhOpenPageMitigation : public RowHammerTest {
       h.note("port 3 reads checked for bypasses: %llu, most %u", (unsigned long long)bypass_.checked(), bypass_.worst());
       expect(h, bypass_.checked() == uint64_t(kRounds), "%llu of %d port 3 reads matched to their RD",
              (unsigned long long)bypass_.checked(), kRounds);
-      expect(h, limited >= kRounds / 2, "the read of the hammered row was passed, limiting its bank, in only %d of %d "
-             "rounds", limited, kRounds);
+      expect(h, limited >= kRounds / 2, "CNT_DISABLE shows the bank bypass-limited in only %d of %d rounds", limited,
+             kRounds);
     }
     check_counters(h);
   }
@@ -677,9 +688,9 @@ class RhMitigationsAhead : public RowHammerTest {
              "row %d: %llu ACTs, estimate %u, want T - 1", row, (unsigned long long)log_.act_count(0, 0, row),
              tracker.estimate(0, 0, row));
     }
-    expect(h, tracker.window_of_search(h.cycle()) == 1 && window_left(h) > 2500 && log_.rfms.empty(),
+    expect(h, tracker.window_of_cycle(h.cycle()) == 1 && window_left(h) > 2500 && log_.rfms.empty(),
            "the case is not met: window %llu with %llu cycles left, %zu RFMs so far",
-           (unsigned long long)tracker.window_of_search(h.cycle()), (unsigned long long)window_left(h), log_.rfms.size());
+           (unsigned long long)tracker.window_of_cycle(h.cycle()), (unsigned long long)window_left(h), log_.rfms.size());
 
     int x = base + 5 * kRows + 3;
     for (int row : rows) h.axi(0).read_incr(uint8_t(draw.below(kIdCount)), page_address(0, 0, row, int(draw.below(kNumCols))), 1);
@@ -745,7 +756,7 @@ class RhWindowEnd : public RowHammerTest {
         owed_over++;
       }
     }
-    windows = tracker.window_of_search(h.cycle());
+    windows = tracker.window_of_cycle(h.cycle());
     h.note("%llu windows, %llu ACTs chosen in the last three cycles of a window, %llu mitigations sent in the window "
            "after their ACT", (unsigned long long)windows, (unsigned long long)late, (unsigned long long)owed_over);
     expect(h, windows >= 3, "the hammer crossed only %llu windows", (unsigned long long)windows);
