@@ -228,7 +228,7 @@ Initialization handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Once initialization is started, ``dfi_reset_n`` and ``dfi_init_start`` go high in the same cycle.
-``dfi_init_start`` stays high until the cycle after ``dfi_init_complete`` is first seen high. The PHY
+``dfi_init_start`` falls in the cycle after the first cycle in which ``dfi_init_complete`` is high. The PHY
 model raises ``dfi_init_complete`` any number of cycles after ``dfi_init_start`` and holds it high
 until the next reset. The controller then raises ``dfi_cke``, waits at least tXS, and runs the init
 table (see Initialization). No command other than NOP is issued before ``dfi_cke`` rises.
@@ -275,8 +275,8 @@ Refreshing   After REFPB (tRFCpb), REFAB (tRFCab) or RFM (tRFM), then Idle
 
 A column command to a bank that is not Active, an ACT to a bank that is not Idle, a PRE to a bank that
 is not Active, a REFPB or RFM to a bank that is not Idle, and a REFAB or MRS with any bank not Idle
-are errors. PREA closes every Active bank and leaves Idle banks alone, and each bank it closes must meet
-the PRE rules below.
+are errors. PREA is placed only when no bank is Precharging or Refreshing. It closes every Active bank
+and leaves Idle banks alone, and each bank it closes must meet the PRE rules below.
 
 Auto-precharge
    A column with ap set closes its bank at an internal precharge point P. For RD at CK n,
@@ -598,15 +598,17 @@ returns all 32 bytes of that block on RDATA (byte lane j is block byte j), and t
 lanes. A write writes exactly the bytes of the beat's own byte lanes whose WSTRB bit is set. Strobes
 outside those lanes, which AXI requires to be low, are ignored. For a full-size beat the mask on the
 DFI is therefore the inverse of WSTRB. An INCR burst must not cross a 4 KB boundary (an AXI rule that the block does not
-check). Should one do so, the beat address keeps counting and wraps at 1 GiB. FIXED bursts of any
-length are accepted.
+check). Should one do so, the beat address keeps counting. Beats at or above 1 GiB are decode errors:
+a read beat returns DECERR with zero data and a write beat writes nothing. The other beats are
+served, and B is DECERR. FIXED bursts of any length are accepted.
 
 Each port accepts AW and AR bursts into its own buffers. A read burst is split into up to two beats
 per cycle, one for each pseudo-channel, so a 256-byte burst under the default map leaves the
 splitter in four cycles. Two consecutive read beats that map to one pseudo-channel leave in
 consecutive cycles. A write burst is split into one beat per cycle, the rate at which W delivers
 them. WREADY is low until the AW of the burst that the next W beat belongs to has been accepted.
-W beats follow AW order and are counted against AWLEN. WLAST is not checked.
+A W beat is never accepted in the cycle of its own burst's AW handshake. W beats follow AW order and
+are counted against AWLEN. WLAST is not checked.
 
 Responses
 ~~~~~~~~~
@@ -642,8 +644,9 @@ AxLOCK set (exclusive)               Treated as a normal access, OKAY, never EXO
 
 SLVERR takes precedence over DECERR. The check uses AxADDR, AxSIZE, AxLEN and AxBURST only. An
 error read burst returns AxLEN+1 beats with the error response, zero data and RLAST on the last, in
-its ID's order. An error write burst takes all AxLEN+1 W beats, writes nothing, and returns its B
-with the error response in AW order. Error beats reach no queue and issue no DRAM command.
+its ID's order. A write burst in error by the table takes all AxLEN+1 W beats, writes nothing, and
+returns its B with the error response in AW order. Error beats reach no queue and issue no DRAM
+command.
 
 Quality of service and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -988,7 +991,7 @@ Each such PRE is counted in CNT_HOLD_PRE.
 While b is held and its hold has not run out, the PRE of a waiting request (the first rule under
 Precharge) does not close b. A pending beat that never enters its queue, because its queue is
 full, its arbiter is busy or its return slot is not free, therefore costs at most POLICY.HOLD
-cycles and a PRE. A page in adaptive mode never stays open without a queued hit for longer, and a
+cycles and a PRE. A page opened in adaptive mode never stays open without a queued hit for longer, and a
 beat that waits for a queue entry keeps a page from the queued requests for at most that long, so a
 full queue cannot deadlock.
 
@@ -999,7 +1002,8 @@ pending match alone keeps a page open this way.
 Precharge
 ~~~~~~~~~
 
-A PRE to an open bank b is chosen in open and adaptive mode when one of these holds:
+A PRE to an open bank b is chosen in open and adaptive mode when one of these holds. The first rule
+applies in every mode.
 
 - A queued request of the current batch direction wants another row of b, no issuable hit of that
   direction to b remains, and b is not held (see Hold limit). Hits that the other queue holds do not
@@ -1010,7 +1014,8 @@ A PRE to an open bank b is chosen in open and adaptive mode when one of these ho
   which case PREA is used when its timing allows.
 
 A bank with an owed mitigation is closed by PRE in every mode, closed mode included (see
-Row-hammer protection).
+Row-hammer protection). Pages that open mode left open stay open after a change of MODE until a
+request to another row, refresh or power-down closes them.
 
 Direction switch
 ~~~~~~~~~~~~~~~~
@@ -1440,7 +1445,8 @@ ECC_INJECT lets software plant an error. A write with ARM set, in its access pha
 FLIP into the check bits of word WORD of the first write burst of pseudo-channel PC whose first data
 phase is on ``dfi_wrdata`` in cycle t+2 or later. ARM reads 1 until that burst has been sent and
 then clears. One bit of FLIP set plants a CE, two bits a UE, on the next read of that word. A write
-with ARM clear disarms a pending injection. ARM can be set only while EN is set.
+with ARM clear whose access phase is in cycle t withdraws the pattern from every burst whose first
+data phase is in cycle t+2 or later. ARM can be set only while EN is set.
 
 Patrol scrub
 ~~~~~~~~~~~~
@@ -1743,9 +1749,16 @@ Field         Bits  Reset  Access  Meaning
 ============  ====  =====  ======  ===============================================================
 INIT_STARTED  [0]   0      RO      Initialization has been started, locked registers are locked
 INIT_DONE     [1]   0      RO      The init table has completed and the AXI ports are open
-PD_ACTIVE     [2]   0      RO      In power-down, from the PDE cycle to the PDX cycle
-SR_ACTIVE     [3]   0      RO      In self-refresh, from the SRE cycle to the SRX cycle
+PD_ACTIVE     [2]   0      RO      In power-down, between PDE and PDX on the DFI
+SR_ACTIVE     [3]   0      RO      In self-refresh, between SRE and SRX on the DFI
 ============  ====  =====  ======  ===============================================================
+
+A read whose access phase is in cycle a returns PD_ACTIVE set exactly when the last of PDE and PDX
+on the DFI in a cycle before a was PDE, and SR_ACTIVE likewise for SRE and SRX. So a read in the
+cycle of the command still returns the old value, and a read in the next cycle the new one.
+INIT_DONE is clear in a read whose access phase is in or before the cycle that holds T0 (section
+Refresh) of the later pseudo-channel, and set in a read two or more cycles after that cycle. A read
+in the cycle between can return either value.
 
 POLICY (0x010)
 ~~~~~~~~~~~~~~
@@ -2023,7 +2036,10 @@ Counters
 
 Every counter is read-only and 32 bits wide and wraps, except the 64-bit cycle counter. A read of
 CNT_CYCLE_LO captures the upper half, which the next read of CNT_CYCLE_HI returns. CTRL.CNT_CLEAR
-sets every counter to zero in the cycle after the write, and events of that cycle are lost. An event
+sets every counter to zero in the cycle after the write, and events of that cycle are lost.
+CNT_FREEZE acts one cycle later than CNT_CLEAR. The events lost are those of the second cycle after
+the access phase of the write that sets it, through those of the cycle after the access phase of the
+write that clears it. An event
 is counted a fixed number of cycles from its command on the DFI. A read of CNT_ACT or
 CNT_RFM whose access phase is in cycle a includes a command that reaches the DFI in cycle t exactly
 when a >= t + 4 - D, with D the command delay of section Scheduling.
@@ -2079,8 +2095,8 @@ Common conditions
 Workloads and targets
 ~~~~~~~~~~~~~~~~~~~~~
 
-1. **Streaming reads.** Each port draws one 4 KB-aligned base in [0, 1 GiB) and reads 256-byte INCR
-   bursts (AxLEN 7) at consecutive addresses from it, wrapping at 1 GiB. Burst n of a port uses ID
+1. **Streaming reads.** Each port draws a base of 4 KB x draw(2^18) and reads 256-byte INCR bursts
+   (AxLEN 7) at consecutive addresses from it, wrapping at 1 GiB. Burst n of a port uses ID
    n mod 4. Adaptive mode. Target: at least 85% of the DFI data phases of the window carry data,
    counting a phase of pseudo-channel c as busy when ``dfi_rddata_valid[c]`` or ``dfi_wrdata_en[c]``
    is high (out of 2 x 4 x 20,000 phases).
@@ -2090,11 +2106,15 @@ Workloads and targets
    one DRAM page whatever the map. After each run access, with probability 1/4, one random access
    follows, to a block drawn again while it maps to the run's bank in the run's pseudo-channel.
    Every access is one beat (AxLEN 0), a read with probability 3/4 and a write otherwise, with an ID
-   drawn in 0 to 63. The same seed runs in closed and in adaptive mode. Targets: adaptive mode
-   issues at most 40% of the activates per completed beat of closed mode, and completes at least
+   drawn in 0 to 63. A new run draws its block, then its length. Each access then draws its column
+   (run accesses only), its kind, its ID, the data of a write (four 64-bit draws, lowest word and
+   byte first), and finally the draw that decides a follower. A follower draws its block before its
+   kind. The draws are draw(2^25) for a block, 4 + draw(13) for a length, draw(32) for a column,
+   draw(4) for a kind (a write when 0), draw(64) for an ID and draw(4) for a follower (one follows
+   when 0). The same seed runs in closed and in adaptive mode. Targets: adaptive mode issues at most 40% of the activates per completed beat of closed mode, and completes at least
    1.3 times as many beats in the window (R handshakes plus write beats whose B returned).
 3. **Uniform random reads.** Each port reads single 32-byte beats (AxLEN 0) at blocks drawn uniformly
-   in [0, 1 GiB), with IDs drawn in 0 to 63. The same seed runs in closed and in adaptive mode.
+   in [0, 1 GiB), with IDs drawn in 0 to 63. Each access draws its block, then its ID. The same seed runs in closed and in adaptive mode.
    Target: adaptive mode returns at least 97% of the read beats of closed mode in the window.
 4. **Bypass limit and latency.** Ports 0 to 2 read single beats at random columns of one page (PC0,
    bank b, row X) with 16 beats outstanding each. Every 1,000 cycles port 3 reads one beat of bank b
