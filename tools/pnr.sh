@@ -73,16 +73,19 @@ fi
 # RESET FROM X
 # Outputs in PNR_PAYLOAD are qualified by a valid output of the unit and are not checked. Inputs
 # in PNR_RESET_ONES are held at all ones instead of zero. The register-file macros run from their
-# simulation models.
+# simulation models. A run with no control output unknown before reset is reported as untested
+# and fails.
 reset=none
 if [ -f "$results/6_final.v" ]; then
-  if python3 tools/reset_from_x.py "$unit" "$results/6_final.v" "$out/reset_x" \
-      --payload ${PNR_PAYLOAD:-} --ones ${PNR_RESET_ONES:-} --models $(cat rtl/sbm_macro_models.f); then
-    reset=known
-  else
-    reset=unknown
-    status=1
-  fi
+  python3 tools/reset_from_x.py "$unit" "$results/6_final.v" "$out/reset_x" \
+    --payload ${PNR_PAYLOAD:-} --ones ${PNR_RESET_ONES:-} --models $(cat rtl/sbm_macro_models.f)
+  case $? in
+    0) reset=known ;;
+    1) reset=unknown ;;
+    2) reset=untested ;;
+    *) reset=error ;;
+  esac
+  [ $reset = known ] || status=1
 fi
 
 # SUMMARY

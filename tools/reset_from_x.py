@@ -14,11 +14,16 @@ RESET_CYCLES = 4
 CHECK_CYCLES = 16
 
 
+def fail(message):
+    print(f"reset_from_x: {message}", file=sys.stderr)
+    sys.exit(3)
+
+
 def read_ports(netlist, top):
     text = Path(netlist).read_text()
     match = re.search(r"^module\s+%s\s*\(" % re.escape(top), text, re.M)
     if not match:
-        sys.exit(f"reset_from_x: module {top} not found in {netlist}")
+        fail(f"module {top} not found in {netlist}")
     body = text[match.end():text.find("endmodule", match.end())]
     ports = []
     for direction, width, names in re.findall(
@@ -87,6 +92,7 @@ def testbench(top, ports, payload, ones):
     total = " + ".join(f"$bits({name})" for _, name in outputs) or "0"
     lines.append(f"    $display(\"{top}: %0d control output bits, %0d unknown before reset, %0d unknown "
                  f"bit-cycles in {CHECK_CYCLES} cycles after reset\", {total}, unknown_before, unknown_after);")
+    lines.append("    if (unknown_before == 0) $error(\"no control output unknown before reset, so the check shows nothing\");")
     lines.append("    if (unknown_after != 0) $error(\"outputs unknown after reset\");")
     lines.append("    $finish;")
     lines.append("  end")
@@ -112,10 +118,10 @@ def main():
     ports = read_ports(args.netlist, args.top)
     unknown = set(args.payload) - {name for _, _, name in ports}
     if unknown:
-        sys.exit(f"reset_from_x: no output named {' '.join(sorted(unknown))}")
+        fail(f"no output named {' '.join(sorted(unknown))}")
     unknown = set(args.ones) - {name for direction, _, name in ports if direction == "input"}
     if unknown:
-        sys.exit(f"reset_from_x: no input named {' '.join(sorted(unknown))}")
+        fail(f"no input named {' '.join(sorted(unknown))}")
     bench.write_text(testbench(args.top, ports, set(args.payload), set(args.ones)))
 
     cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
@@ -127,9 +133,21 @@ def main():
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
     text = (out / "poppy.log").read_text()
     summary = [line for line in text.splitlines() if line.startswith(args.top + ":")]
-    print(summary[-1] if summary else f"{args.top}: no summary, exit {result.returncode}")
-    passed = result.returncode == 0 and summary and " 0 unknown bit-cycles" in summary[-1]
-    sys.exit(0 if passed else 1)
+    counts = re.search(r": (\d+) control output bits, (\d+) unknown before reset, (\d+) unknown "
+                       r"bit-cycles", summary[-1]) if summary else None
+    if not counts:
+        fail(f"no summary from {out / 'poppy.log'}, exit {result.returncode}")
+    print(summary[-1])
+    _, before, after = (int(count) for count in counts.groups())
+
+    # A run in which nothing was unknown before reset shows nothing about reset, so it fails.
+    if before == 0:
+        print(f"{args.top}: no control output bit was unknown before reset, so the check cannot fail. "
+              "Hold an input at all ones (--ones) that lets the registers reach the outputs.")
+        sys.exit(2)
+    if after != 0 or result.returncode != 0:
+        sys.exit(1)
+    sys.exit(0)
 
 
 if __name__ == "__main__":
