@@ -45,6 +45,17 @@ PNR_PAYLOAD_write_queue := wq_view wq_issue wq_raw_resp wq_wbuf_data wq_wbuf_str
 PNR_PAYLOAD_sbm_read_queue := rq_view rq_issue
 PNR_PAYLOAD_sbm_read_return_pc := ram_wr_slot ram_wr_data rr_fill_data rr_fill_err rr_rmw_fill
 
-# Inputs held at all ones in the check after reset. Every output of the tracker is gated by the
-# enable in cfg, so with cfg at zero its outputs are known before reset and the check shows nothing.
+# INPUTS HELD AT ONES AFTER RESET
+# The check after reset fails a unit whose control outputs are all known before reset, so these
+# units hold the inputs that let their registers reach the outputs at all ones.
+
+# Every output of the tracker is gated by the enable in cfg.
 PNR_RESET_ONES_sbm_rh_tracker := cfg
+
+# With empty queue views and no bank open or ready, none of the policy's registers reaches an
+# output.
+PNR_RESET_ONES_sbm_page_policy := cfg rq_view wq_view timing_bank_ready
+
+# With every phase enabled the burst-half register keeps its value, and only the armed injection
+# and the check bits carry it to the outputs.
+PNR_RESET_ONES_sbm_ecc_wrdata := ecc_enable pc_wrdata regs_ecc_inject
