@@ -74,9 +74,11 @@ fi
 # Outputs in PNR_PAYLOAD are qualified by a valid output of the unit and are not checked. Inputs
 # in PNR_RESET_ONES are held at all ones instead of zero. The register-file macros run from their
 # simulation models. A run with no control output unknown before reset is reported as untested
-# and fails.
+# and fails. A unit with PNR_RESET_CHECK set to none has no control output and is not checked.
 reset=none
-if [ -f "$results/6_final.v" ]; then
+if [ "${PNR_RESET_CHECK:-}" = none ]; then
+  reset=exempt
+elif [ -f "$results/6_final.v" ]; then
   python3 tools/reset_from_x.py "$unit" "$results/6_final.v" "$out/reset_x" \
     --payload ${PNR_PAYLOAD:-} --ones ${PNR_RESET_ONES:-} --models $(cat rtl/sbm_macro_models.f)
   case $? in

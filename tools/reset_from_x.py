@@ -57,7 +57,10 @@ def testbench(top, ports, payload, ones):
     lines.append(f"  always #{HALF_PERIOD_PS} {CLOCK} = ~{CLOCK};")
 
     # CHECKS
-    # Outputs are sampled at the falling edge, half a cycle after the registers load.
+    # Outputs are sampled at the falling edge, half a cycle after the registers load. Before reset
+    # they are also sampled ahead of the first rising edge, because a register that only takes its
+    # input is already known at the first falling edge.
+    lines.append("  int unknown_start;")
     lines.append("  int unknown_before;")
     lines.append("  int unknown_after;")
     lines.append("  task automatic count_unknown(output int bits, input bit report);")
@@ -74,8 +77,11 @@ def testbench(top, ports, payload, ones):
         lines.append("    end")
     lines.append("  endtask")
     lines.append("  initial begin")
+    lines.append("    #1;")
+    lines.append("    count_unknown(unknown_start, 1'b0);")
     lines.append(f"    @(negedge {CLOCK});")
     lines.append("    count_unknown(unknown_before, 1'b0);")
+    lines.append("    if (unknown_start > unknown_before) unknown_before = unknown_start;")
     if RESET in names:
         lines.append(f"    {RESET} = 1'b0;")
         lines.append(f"    repeat ({RESET_CYCLES}) @(negedge {CLOCK});")
