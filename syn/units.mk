@@ -45,9 +45,12 @@ PNR_PAYLOAD_write_queue := wq_view wq_issue wq_raw_resp wq_wbuf_data wq_wbuf_str
 PNR_PAYLOAD_sbm_read_queue := rq_view rq_issue
 PNR_PAYLOAD_sbm_read_return_pc := ram_wr_slot ram_wr_data rr_fill_data rr_fill_err rr_rmw_fill
 
-# INPUTS HELD AT ONES AFTER RESET
-# The check after reset fails a unit whose control outputs are all known before reset, so these
-# units hold the inputs that let their registers reach the outputs at all ones.
+# CHECK AFTER RESET
+# The check fails a unit whose control outputs are all known before reset, so these units hold
+# at all ones the inputs that let their registers reach the outputs.
+
+# The address map has no reset and no control output, so the check after reset has nothing to test.
+PNR_RESET_CHECK_sbm_addr_map := none
 
 # Every output of the tracker is gated by the enable in cfg.
 PNR_RESET_ONES_sbm_rh_tracker := cfg
