@@ -23,7 +23,9 @@ module sbm_axi_port
     output logic                                             axi_wready,
     input  logic       [ AXI_DATA_W-1:0]                     axi_wdata,
     input  logic       [ AXI_STRB_W-1:0]                     axi_wstrb,
+    /* verilator lint_off UNUSEDSIGNAL */  // W beats are counted by AWLEN
     input  logic                                             axi_wlast,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                             axi_bvalid,
     input  logic                                             axi_bready,
     output logic       [   AXI_ID_W-1:0]                     axi_bid,
@@ -70,9 +72,13 @@ module sbm_axi_port
   localparam int unsigned AX_DEPTH = 2;
   localparam int unsigned W_DEPTH = 2;
   localparam int unsigned B_DEPTH = 4;
+  localparam int unsigned W_LEN_DEPTH = 4;  // AX_DEPTH + 1 bursts, rounded up to a power of two
+  localparam int unsigned W_LEN_PTR_W = $clog2(W_LEN_DEPTH);
   localparam int unsigned WRAP_MASK_W = 12;
   localparam logic [2:0] SIZE_MAX = 3'(BLOCK_OFFSET_W);
   localparam int unsigned SPAN_W = WRAP_MASK_W - BLOCK_OFFSET_W;  // block bits inside 4 KB
+
+  typedef logic [AXI_LEN_W-1:0] axi_len_t;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -392,20 +398,28 @@ module sbm_axi_port
   end
 
   // WRITE DATA
-  w_beat_t [   W_DEPTH-1:0] w_fifo_q;
-  logic                     w_wr_ptr_q;
-  logic                     w_rd_ptr_q;
-  logic    [           1:0] w_count_q;
-  logic    [           2:0] aw_pending_q;  // bursts whose last W beat is still to come
-  logic                     w_push;
-  logic                     w_pop;
-  logic                     w_head_valid;
-  logic    [AXI_STRB_W-1:0] lane_mask;
-  logic    [AXI_DATA_W-1:0] wm_data_q;
-  logic    [AXI_STRB_W-1:0] wm_strb_q;
+  w_beat_t  [    W_DEPTH-1:0] w_fifo_q;
+  logic                       w_wr_ptr_q;
+  logic                       w_rd_ptr_q;
+  logic     [            1:0] w_count_q;
+  logic     [            2:0] aw_pending_q;  // bursts whose last W beat is still to come
+  axi_len_t [W_LEN_DEPTH-1:0] w_len_q;  // AWLEN of those bursts
+  logic     [W_LEN_PTR_W-1:0] w_len_wr_ptr_q;
+  logic     [W_LEN_PTR_W-1:0] w_len_rd_ptr_q;
+  axi_len_t                   w_beat_q;  // beats taken of the oldest of them
+  logic                       aw_push;
+  logic                       w_push;
+  logic                       w_burst_end;
+  logic                       w_pop;
+  logic                       w_head_valid;
+  logic     [ AXI_STRB_W-1:0] lane_mask;
+  logic     [ AXI_DATA_W-1:0] wm_data_q;
+  logic     [ AXI_STRB_W-1:0] wm_strb_q;
 
   assign axi_wready         = port_enable && (aw_pending_q != '0) && (w_count_q != 2'(W_DEPTH));
+  assign aw_push            = axi_awvalid && axi_awready;
   assign w_push             = axi_wvalid && axi_wready;
+  assign w_burst_end        = w_push && (w_beat_q == w_len_q[w_len_rd_ptr_q]);
   assign w_head_valid       = (w_count_q != '0);
   assign w_pop              = split_advance[DIR_WR];
 
@@ -425,9 +439,29 @@ module sbm_axi_port
       if (w_push) w_wr_ptr_q <= !w_wr_ptr_q;
       if (w_pop) w_rd_ptr_q <= !w_rd_ptr_q;
       if (w_push != w_pop) w_count_q <= w_push ? w_count_q + 2'd1 : w_count_q - 2'd1;
-      if ((axi_awvalid && axi_awready) != (w_push && axi_wlast)) begin
-        aw_pending_q <= (axi_awvalid && axi_awready) ? aw_pending_q + 3'd1 : aw_pending_q - 3'd1;
+      if (aw_push != w_burst_end) begin
+        aw_pending_q <= aw_push ? aw_pending_q + 3'd1 : aw_pending_q - 3'd1;
       end
+    end
+  end
+
+  // W burst lengths
+  // WLAST is not checked, so a burst's W beats end on the beat that its AWLEN gives. The lengths
+  // have a FIFO of their own, because the AW buffer can hand a burst to the splitter before all of
+  // its W beats are in.
+  always_ff @(posedge clk) begin
+    if (aw_push) w_len_q[w_len_wr_ptr_q] <= axi_awlen;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_len_wr_ptr_q <= '0;
+      w_len_rd_ptr_q <= '0;
+      w_beat_q       <= '0;
+    end else begin
+      if (aw_push) w_len_wr_ptr_q <= w_len_wr_ptr_q + 1'b1;
+      if (w_burst_end) w_len_rd_ptr_q <= w_len_rd_ptr_q + 1'b1;
+      if (w_push) w_beat_q <= w_burst_end ? '0 : w_beat_q + 1'b1;
     end
   end
 

@@ -51,11 +51,14 @@ module sbm_axi_port_chk
     input logic       [       PC_W-1:0]                  port_rr_read_pc,
     input logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot,
     // internal
-    input logic                                          wr_pop
+    input logic       [            2:0]                  aw_pending_q,
+    input logic                                          wr_pop,
+    input logic                                          wr_out_last
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
+  localparam int unsigned W_LEN_DEPTH = 4;  // entries of the port's AWLEN FIFO
 
   default clocking cb @(posedge clk);
   endclocking
@@ -119,6 +122,9 @@ module sbm_axi_port_chk
   // BURST FRAMING MODEL
   int unsigned aw_len_q[$];
   int unsigned w_beat_count;
+  int unsigned w_open;  // AWs of earlier cycles still owed W beats
+  logic wlast_early;
+  logic wlast_missing;
   int unsigned wr_len_q[$];
   int unsigned wr_beat_count;
   int unsigned bursts_done;
@@ -133,6 +139,9 @@ module sbm_axi_port_chk
       aw_len_q.delete();
       wr_len_q.delete();
       w_beat_count  <= 0;
+      w_open        <= 0;
+      wlast_early   <= 1'b0;
+      wlast_missing <= 1'b0;
       wr_beat_count <= 0;
       bursts_done   <= 0;
       b_count       <= 0;
@@ -143,31 +152,32 @@ module sbm_axi_port_chk
         r_beat_count[i] <= 0;
       end
     end else begin
+      // W beats counted against AWLEN, whatever WLAST carries
+      wlast_early   <= 1'b0;
+      wlast_missing <= 1'b0;
+      if (axi_wvalid && axi_wready && (aw_len_q.size() != 0)) begin
+        wlast_early   <= axi_wlast && (w_beat_count != aw_len_q[0]);
+        wlast_missing <= !axi_wlast && (w_beat_count == aw_len_q[0]);
+        if (w_beat_count == aw_len_q[0]) begin
+          void'(aw_len_q.pop_front());
+          w_beat_count <= 0;
+        end else begin
+          w_beat_count <= w_beat_count + 1;
+        end
+      end
+
       if (axi_awvalid && axi_awready) begin
         aw_len_q.push_back(int'(axi_awlen));
         wr_len_q.push_back(int'(axi_awlen));
       end
+      w_open <= aw_len_q.size();
 
-      // WLAST on the beat that AWLEN gives
-      if (axi_wvalid && axi_wready) begin
-        if (aw_len_q.size() == 0) begin
-          $error("axi_port: W beat accepted before its AW");
-        end else begin
-          if (axi_wlast != (w_beat_count == aw_len_q[0])) begin
-            $error("axi_port: WLAST %0b on beat %0d of a %0d-beat burst", axi_wlast, w_beat_count,
-                   aw_len_q[0] + 1);
-          end
-          if (w_beat_count == aw_len_q[0]) begin
-            void'(aw_len_q.pop_front());
-            w_beat_count <= 0;
-          end else begin
-            w_beat_count <= w_beat_count + 1;
-          end
-        end
-      end
-
-      // Beats leaving the write pipeline, granted or absorbed
+      // Beats leaving the write pipeline, granted or absorbed, with the last flag on beat AWLEN
       if (wr_pop && (wr_len_q.size() != 0)) begin
+        if (wr_out_last != (wr_beat_count == wr_len_q[0])) begin
+          $error("axi_port: last flag %0b on write beat %0d of a %0d-beat burst", wr_out_last,
+                 wr_beat_count, wr_len_q[0] + 1);
+        end
         if (wr_beat_count == wr_len_q[0]) begin
           void'(wr_len_q.pop_front());
           wr_beat_count <= 0;
@@ -206,6 +216,22 @@ module sbm_axi_port_chk
     end
   end
 
+  // W ONLY AFTER ITS AW
+  // The count holds AWs of earlier cycles only, so a W beat in its own AW handshake cycle fails.
+  a_w_after_aw :
+  assert property (axi_wready |-> w_open != 0)
+  else $error("axi_port: WREADY with no accepted AW owed W beats");
+
+  a_w_len_room :
+  assert property (aw_pending_q <= 3'(W_LEN_DEPTH))
+  else $error("axi_port: %0d bursts owed W beats, more than the AWLEN FIFO holds", aw_pending_q);
+
+  c_wlast_early :
+  cover property (wlast_early);
+
+  c_wlast_missing :
+  cover property (wlast_missing);
+
   // B only for bursts whose every beat left the pipeline in an earlier cycle
   a_b_after_beats :
   assert property (axi_bvalid |-> b_count < bursts_done)
@@ -213,4 +239,7 @@ module sbm_axi_port_chk
 
 endmodule
 
-bind sbm_axi_port sbm_axi_port_chk u_axi_port_chk (.*);
+bind sbm_axi_port sbm_axi_port_chk u_axi_port_chk (
+    .*,
+    .wr_out_last(wr_out_q.last)
+);
