@@ -156,6 +156,14 @@ module tb_axi_port;
   int salt;
 
   // STIMULUS AND EXPECTATIONS
+  typedef enum int {
+    WLAST_ON_LAST,
+    WLAST_FIRST_AND_LAST,
+    WLAST_EVERY,
+    WLAST_NONE,
+    WLAST_RANDOM
+  } wlast_t;
+
   typedef struct {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
@@ -212,6 +220,15 @@ module tb_axi_port;
   int rd_returned[int];
   int rd_oldest;
   int rsv_order[$];
+
+  // W beats owed to accepted AWs, counted by AWLEN
+  int w_owed_lens[$];
+  int w_owed_beat;
+  int w_taken;
+  int b_taken;
+  int aw_allow;  // AWs the master may still present, or -1 for no limit
+  int wlast_early;
+  int wlast_missing;
 
   // Per write burst: beats still to be granted and the cycle of the last grant
   int wr_bursts;
@@ -272,7 +289,8 @@ module tb_axi_port;
     ar_queue.push_back(ax);
   endfunction
 
-  function automatic void queue_write(input ax_item_t ax);
+  function automatic void queue_write(input ax_item_t ax, input wlast_t wlast = WLAST_ON_LAST,
+                                      input bit full_strobes = 0);
     longint unsigned addrs[$];
     bit slverr;
     bit decerr;
@@ -286,8 +304,14 @@ module tb_axi_port;
     wr_last_grant[seq] = -1;
     foreach (addrs[n]) begin
       for (int i = 0; i < AXI_DATA_W / 32; i++) w.data[i*32+:32] = $urandom;
-      w.strb = chance(30) ? '1 : AXI_STRB_W'($urandom);
-      w.last = (n == addrs.size() - 1);
+      w.strb = (full_strobes || chance(30)) ? '1 : AXI_STRB_W'($urandom);
+      case (wlast)
+        WLAST_FIRST_AND_LAST: w.last = (n == 0) || (n == addrs.size() - 1);
+        WLAST_EVERY: w.last = 1'b1;
+        WLAST_NONE: w.last = 1'b0;
+        WLAST_RANDOM: w.last = 1'($urandom);
+        default: w.last = (n == addrs.size() - 1);
+      endcase
       w_queue.push_back(w);
       if (!slverr && decode_error(addrs[n])) decerr = 1;
       if (!slverr && !decode_error(addrs[n])) begin
@@ -456,6 +480,8 @@ module tb_axi_port;
       axi_wvalid  <= 1'b0;
       axi_rready  <= 1'b0;
       axi_bready  <= 1'b0;
+      w_owed_lens.delete();
+      w_owed_beat = 0;
     end else begin
       if (axi_arvalid && axi_arready) begin
         void'(ar_queue.pop_front());
@@ -478,7 +504,8 @@ module tb_axi_port;
       if (axi_awvalid && axi_awready) void'(aw_queue.pop_front());
       if (!axi_awvalid || axi_awready) begin
         axi_awvalid <= 1'b0;
-        if (aw_queue.size() != 0 && chance(valid_pct)) begin
+        if (aw_queue.size() != 0 && aw_allow != 0 && chance(valid_pct)) begin
+          if (aw_allow > 0) aw_allow--;
           axi_awvalid <= 1'b1;
           axi_awid    <= aw_queue[0].id;
           axi_awaddr  <= aw_queue[0].addr;
@@ -490,7 +517,24 @@ module tb_axi_port;
         end
       end
 
-      // W may lead its AW; the port must hold WREADY low until the AW is in
+      // W may lead its AW. A W beat belongs to a burst by AWLEN alone, and WREADY needs the AW of
+      // that burst from an earlier cycle.
+      check(!axi_wready || w_owed_lens.size() != 0, "WREADY with no accepted AW owed W beats");
+      if (axi_wvalid && axi_wready) begin
+        w_taken++;
+        if (w_owed_lens.size() != 0) begin
+          if (axi_wlast && (w_owed_beat != w_owed_lens[0])) wlast_early++;
+          if (!axi_wlast && (w_owed_beat == w_owed_lens[0])) wlast_missing++;
+          if (w_owed_beat == w_owed_lens[0]) begin
+            void'(w_owed_lens.pop_front());
+            w_owed_beat = 0;
+          end else begin
+            w_owed_beat++;
+          end
+        end
+      end
+      if (axi_awvalid && axi_awready) w_owed_lens.push_back(int'(axi_awlen));
+
       if (axi_wvalid && axi_wready) void'(w_queue.pop_front());
       if (!axi_wvalid || axi_wready) begin
         axi_wvalid <= 1'b0;
@@ -700,6 +744,7 @@ module tb_axi_port;
 
       // B in AW order, after every beat was granted
       if (axi_bvalid && axi_bready) begin
+        b_taken++;
         if (b_expect.size() == 0) begin
           check(0, "B with no burst outstanding");
         end else begin
@@ -1047,6 +1092,69 @@ module tb_axi_port;
     drain("after reset");
   endtask
 
+  // Four-beat bursts with WLAST on beats 0 and 3, on every beat and on none, all strobes set. They
+  // run back to back, then one AW at a time while the W beats of the later bursts wait.
+  function automatic ax_item_t four_beat_burst(input int n);
+    ax_item_t ax;
+    ax.id = AXI_ID_W'(n);
+    ax.qos = '0;
+    ax.size = 3'd5;
+    ax.burst = AXI_BURST_INCR;
+    ax.len = 8'd3;
+    ax.addr = (32'($urandom_range(32'h3FFF_F, 0)) << 12) | 32'(n * 128);
+    return ax;
+  endfunction
+
+  task automatic wlast_phase();
+    wlast_t patterns[3] = '{WLAST_FIRST_AND_LAST, WLAST_EVERY, WLAST_NONE};
+    int w_before;
+    int b_before;
+    int waited;
+    cfg.map = ADDR_MAP_DEFAULT;
+    set_knobs(100, 100, 100, 0, 100);
+    foreach (patterns[p]) begin
+      for (int n = 0; n < 4; n++) queue_write(four_beat_burst(n), patterns[p], 1);
+      drain($sformatf("%s back to back", patterns[p].name()));
+
+      aw_allow = 0;
+      for (int n = 0; n < 4; n++) queue_write(four_beat_burst(n), patterns[p], 1);
+      w_before = w_taken;
+      repeat (20) @(posedge clk);
+      check(axi_wvalid, $sformatf("%s: no W beat presented", patterns[p].name()));
+      check(w_taken == w_before, $sformatf(
+            "%s: W beat taken with no AW accepted", patterns[p].name()));
+      for (int n = 0; n < 4; n++) begin
+        w_before = w_taken;
+        b_before = b_taken;
+        aw_allow = 1;
+        waited   = 0;
+        while (b_taken == b_before && waited < 200) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (20) @(posedge clk);
+        check(b_taken == b_before + 1, $sformatf(
+              "%s: %0d B for burst %0d alone", patterns[p].name(), b_taken - b_before, n));
+        check(w_taken == w_before + 4, $sformatf(
+              "%s: %0d W beats taken for the 4-beat burst %0d",
+              patterns[p].name(),
+              w_taken - w_before,
+              n
+              ));
+      end
+      aw_allow = -1;
+      drain($sformatf("%s one AW at a time", patterns[p].name()));
+    end
+
+    // Random bursts with WLAST random on every beat, and reads alongside
+    set_knobs(80, 60, 50, 20, 70);
+    for (int n = 0; n < 150; n++) begin
+      queue_write(random_burst(16, 15), WLAST_RANDOM);
+      if (chance(50)) queue_read(random_burst(16, 15));
+    end
+    drain("random WLAST");
+  endtask
+
   int seed;
 
   initial begin
@@ -1072,6 +1180,11 @@ module tb_axi_port;
     wr_rest_tags = 0;
     rd_staged_tags = 0;
     wr_staged_tags = 0;
+    w_taken = 0;
+    b_taken = 0;
+    aw_allow = -1;
+    wlast_early = 0;
+    wlast_missing = 0;
     rd_first_grant = -1;
     wr_first_grant = -1;
     r_first = -1;
@@ -1110,11 +1223,17 @@ module tb_axi_port;
     set_knobs(80, 60, 50, 40, 60);
     random_phase(300, 16);
     reset_phase();
+    wlast_phase();
 
     check(overtakes > 100, $sformatf("only %0d bursts overtook an older burst", overtakes));
     check(cut_beats > 100, $sformatf("only %0d beats cut through to R", cut_beats));
     check(err_beats > 10, $sformatf("only %0d beats returned an uncorrectable error", err_beats));
     check(cut_held_beats != 0, "no next beat arrived behind a buffer read");
+    check(wlast_early > 100 && wlast_missing > 40, $sformatf(
+          "only %0d W beats with WLAST before the AWLEN beat and %0d without it on that beat",
+          wlast_early,
+          wlast_missing
+          ));
     $display("axi_port: %0d beats cut through to R, %0d next beats held behind a buffer read",
              cut_beats, cut_held_beats);
     $display("tags: read %0d staged, %0d rest; write %0d staged, %0d rest", rd_staged_tags,
