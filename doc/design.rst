@@ -143,6 +143,15 @@ one ID, the younger beat is linked behind the older one in the same cycle.
 Writes keep the release 1.0 front end at one beat per cycle, the rate of W: split, address map
 register, then an access register with a skid register in front of the arbiter.
 
+W beats wait in a two-entry buffer, and every beat that the splitter takes pops one, so beats pair
+with W data by order alone. WREADY is high while that buffer has room and an accepted burst is still
+owed W beats. Because WLAST is not checked, we close a burst on the W beat that its AWLEN gives. The
+AWLEN of each burst owed beats is kept in a four-entry FIFO beside the AW buffer, and a beat counter
+is compared with its head. At most three bursts are owed beats (two in the AW buffer and one in the
+splitter), because the splitter cannot finish a burst before all of its W beats are in. The count
+behind WREADY is a register, so a W beat is never accepted in the cycle of its own burst's AW
+handshake.
+
 Pending-page tags
 ~~~~~~~~~~~~~~~~~
 
