@@ -92,6 +92,7 @@ void AxiMaster::flush() {
   previous_out_ = AxiPortOut();
   previous_bready_ = false;
   previous_rready_ = false;
+  wready_early_ = false;
 }
 
 // DRIVE
@@ -266,6 +267,25 @@ void AxiMaster::sample(const AxiPortIn& in, const AxiPortOut& out) {
     aw_valid_ = false;
     aw_count_++;
     for (Listener* listener : harness_.listeners()) listener->on_aw(cycle, port_, entry->burst);
+  }
+
+  // The AW of this cycle counts as accepted, so WREADY may rise with it. A stretch of early WREADY
+  // is reported once.
+  if (knobs_.wready_check) {
+    bool early = out.wready && (w_queue_.empty() || !w_queue_.front()->aw_done);
+    if (early && !wready_early_) {
+      if (w_queue_.empty()) {
+        harness_.error("port %d: WREADY high with no write burst waiting for W (%llu AW and %llu W beats accepted)", port_,
+                       (unsigned long long)aw_count_, (unsigned long long)w_count_);
+      } else {
+        const auto& head = w_queue_.front();
+        harness_.error("port %d: WREADY high before the AW of burst %llu, which W beat %u belongs to (AxLEN %u, %llu AW "
+                       "and %llu W beats accepted)",
+                       port_, (unsigned long long)head->burst.serial, head->w_done, head->burst.address.len,
+                       (unsigned long long)aw_count_, (unsigned long long)w_count_);
+      }
+    }
+    wready_early_ = early;
   }
 
   if (in.wvalid && out.wready) {

@@ -49,6 +49,7 @@ struct AxiKnobs {
   bool w_before_aw = true;        // W beats may be offered before their AW is accepted
   bool random_idle_payload = true;
   bool strict_b_order = true;     // B in AW order across IDs
+  bool wready_check = false;      // WREADY low until the AW of the next W beat's burst is accepted
 };
 
 class AxiMaster {
@@ -114,6 +115,7 @@ class AxiMaster {
   AxiPortOut previous_out_;
   bool previous_bready_ = false;
   bool previous_rready_ = false;
+  bool wready_early_ = false;
 
   uint64_t aw_count_ = 0;
   uint64_t w_count_ = 0;
