@@ -500,12 +500,15 @@ Map  Column, bank group and bank selects
 6    col[1:0] a[2:1], bg[0] a[3], col[4:2] a[6:4], bg[1] a[7], ba a[9:8]
 7    col[3:0] a[4:1], bg[0] a[5], col[4] a[6], bg[1] a[7], ba a[9:8]
 8    col a[5:1], bg a[7:6], ba a[9:8] (default)
+9    col a[5:1], ba[0] a[6], bg a[8:7], ba[1] a[9]
 ===  =====================================================================================
 
 Map 2 is the one in which consecutive blocks of a pseudo-channel alternate between two bank groups,
 with the column directly above. A hash "on" uses the masks 0x1111, 0x2222, 0x4444 and 0x0888 on
 ba[0], ba[1], bg[0] and bg[1] (the reset values of the previous default) with HASH_EN set, "bg" and
-"ba" keep only the masks of those bits, and "ba[1]" is the mask 0x7FFF on ba[1] alone.
+"ba" keep only the masks of those bits, and "ba[1]" is the mask 0x7FFF on ba[1] alone. "ba[1],
+upper ba[0]" and "ba[1], upper bg[0]" add the mask 0x7F00 on ba[0] or on bg[0]. Row bits [14:8]
+change once in 8 MB of a stream, so these two folds are fixed for each stream over a run.
 Busy is the share of DFI data phases, columns are per pseudo-channel and cycle (the lower of the
 two), activates are per read beat, and reopening activates are split into those inside a pair of
 bursts and those across pairs (section Idle data phases). The idle shares are those of PC0 and PC1.
@@ -531,7 +534,18 @@ Map  Hash    Busy    Columns  ACT     Reopening,     tCCD_L idle  tRCD idle    T
 8    ba      87.51%  1.750    0.056   1,029/571      not run      not run      38.0%     2.39        99.94%
 8    ba[1]   89.78%  1.796    0.054   901/657        6.7/6.6%     2.2/2.0%     38.3%     2.36        99.98%
 8    off     91.83%  1.837    0.049   822/466        5.4/5.3%     1.6/1.5%     38.2%     2.43        99.97%
+9    ba[1]   82.95%  1.659    0.066   1,279/850      10.6/10.5%   4.4/4.1%     38.4%     2.34        100.06%
 ===  ======  ======  =======  ======  =============  ===========  ===========  ========  ==========  ========
+
+With map 8 and the ba[1] mask, the two folds from the upper row bits gave:
+
+==================  ======  =======  ======  =============  ===========  ===========  ========  ==========  ========
+Added fold          Busy    Columns  ACT     Reopening,     tCCD_L idle  tRCD idle    Target 2  Target 2    Target 3
+                                     /beat   inside/across                            ACT       throughput
+==================  ======  =======  ======  =============  ===========  ===========  ========  ==========  ========
+upper ba[0]         88.99%  1.780    0.057   1,051/731      6.9/6.4%     2.6/2.7%     38.2%     2.51        100.06%
+upper bg[0]         81.29%  1.626    0.067   1,266/806      11.2/10.9%   5.0/4.9%     38.3%     2.53        99.98%
+==================  ======  =======  ======  =============  ===========  ===========  ========  ==========  ========
 
 Three things decide the result:
 
@@ -560,7 +574,6 @@ harness outside ``make test``, it gave:
 Map and hash             DFI data phases busy, seeds 2 to 8
 =======================  ========================================================
 8, off                   92.32%, 89.22%, 93.16%, 88.47%, 92.11%, 90.68%, 91.47%
-8, ba[1]                 93.31%, 92.60% (seeds 2 and 3)
 8, ba                    80.07%, 87.36% (seeds 2 and 3)
 1, off                   83.91%, 89.34%, 82.42%, 89.91% (seeds 2 to 5)
 1, on                    80.18%, 79.30%, 80.40%, 79.55% (seeds 2 to 5)
@@ -569,10 +582,67 @@ Map and hash             DFI data phases busy, seeds 2 to 8
 Without any hash, streams whose bases differ only in row bits use the same banks in the same order
 and conflict at every step, which is the case the hash exists for. The default is therefore map 8
 with the mask 0x7FFF on ba[1] alone. It puts streams whose rows differ in an odd number of bits in
-different banks and leaves the bank groups of every stream in their fixed order. It meets target 1
-on seeds 1 to 3 and targets 2 and 3 on seed 1. Hashing both bank bits (``ba``) met target 1 on
-seeds 1 and 3 but not on seed 2, and the full hash costs 19 points. Traffic of many streams from
-row-aligned bases can take the full hash at that cost.
+different banks and leaves the bank groups of every stream in their fixed order. It meets targets
+2 and 3 on seed 1, and target 1 on 63 of its 65 seeds (below). Hashing both bank bits (``ba``) met
+target 1 on seeds 1 and 3 but not on seed 2, and the full hash costs 19 points. Traffic of many
+streams from row-aligned bases can take the full hash at that cost.
+
+Target 1 is measured on seeds 1 to 64 and 88498. ``make regress`` runs ``perf_stream`` on each of
+them with the default map, and ``python3 dv/run_tests.py --only perf_stream --seeds 1-64 --jobs 3``
+runs the first 64 alone. Busy is the share of DFI data phases, columns are per pseudo-channel and
+cycle (the lower of the two), and the latency is the loaded mean from AR to R in cycles:
+
+=====  ======  =======  =======  =====  ======  =======  =======  =====  ======  =======  =======
+Seed   Busy    Columns  Latency  Seed   Busy    Columns  Latency  Seed   Busy    Columns  Latency
+=====  ======  =======  =======  =====  ======  =======  =======  =====  ======  =======  =======
+1      89.78%  1.796    30.9     23     92.20%  1.844    30.1     45     89.95%  1.799    30.9
+2      93.31%  1.866    29.6     24     87.94%  1.759    31.7     46     92.31%  1.846    30.0
+3      92.60%  1.852    29.9     25     89.51%  1.790    31.1     47     87.50%  1.750    31.8
+4      91.90%  1.838    30.2     26     87.37%  1.747    31.9     48     92.39%  1.848    30.0
+5      93.64%  1.873    29.6     27     89.10%  1.782    31.2     49     90.44%  1.809    30.7
+6      90.27%  1.805    30.8     28     88.42%  1.768    31.5     50     90.83%  1.816    30.5
+7      90.15%  1.803    30.8     29     89.36%  1.787    31.1     51     84.67%  1.694    33.0
+8      89.55%  1.791    31.0     30     88.27%  1.765    31.5     52     89.68%  1.793    31.0
+9      86.57%  1.731    32.2     31     87.91%  1.758    31.7     53     89.54%  1.791    31.1
+10     90.48%  1.809    30.7     32     87.46%  1.749    31.8     54     89.94%  1.799    30.9
+11     84.86%  1.697    33.0     33     87.71%  1.754    31.8     55     90.57%  1.811    30.7
+12     87.83%  1.756    31.7     34     90.78%  1.815    30.6     56     90.79%  1.816    30.6
+13     85.87%  1.718    32.5     35     87.52%  1.750    31.8     57     86.07%  1.721    32.4
+14     92.18%  1.844    30.1     36     91.29%  1.826    30.4     58     88.68%  1.774    31.4
+15     91.43%  1.829    30.4     37     90.96%  1.819    30.5     59     88.46%  1.769    31.4
+16     91.37%  1.827    30.4     38     90.78%  1.815    30.6     60     87.79%  1.756    31.7
+17     89.14%  1.783    31.2     39     92.34%  1.846    30.0     61     87.12%  1.742    32.0
+18     90.27%  1.805    30.8     40     92.62%  1.852    29.9     62     89.68%  1.793    31.0
+19     88.41%  1.768    31.5     41     87.56%  1.751    31.9     63     88.18%  1.764    31.5
+20     87.62%  1.752    31.8     42     90.01%  1.800    30.9     64     91.87%  1.837    30.2
+21     90.91%  1.818    30.5     43     85.61%  1.712    32.6     88498  87.51%  1.750    31.8
+22     87.36%  1.747    31.9     44     86.95%  1.739    32.1
+=====  ======  =======  =======  =====  ======  =======  =======  =====  ======  =======  =======
+
+Seeds 11 and 51 miss target 1, at 84.86% and 84.67%. Over the 65 seeds the share ranges from 84.67%
+to 93.64%, with a median of 89.55%. In both misses two ports have bases that agree in byte address
+bits [14:12] and rows of equal parity. These two streams then use one bank with different rows at
+every step, their bank group often holds the only ready reads, and tCCD_L leaves 9.3% and 9.5% of
+the phases of PC0 idle (6.7% on seed 1). The 26 seeds with such a pair have a median of 88.06%,
+against 89.78% for the other 39.
+
+The two folds from the upper row bits and map 9 ran on the same seeds with the same options:
+
+=========================  ======  ======  =======  ===============================
+Map and hash               Lowest  Median  Highest  Seeds below 85%
+=========================  ======  ======  =======  ===============================
+8, ba[1] (default)         84.67%  89.55%  93.64%   11 and 51
+8, ba[1], upper ba[0]      83.39%  89.02%  93.75%   45, 55 and 63
+8, ba[1], upper bg[0]      74.40%  79.80%  90.56%   28 of 33 (seeds 1 to 32, 88498)
+9, ba[1]                   75.86%  86.36%  91.33%   20 of 65
+=========================  ======  ======  =======  ===============================
+
+With the upper ba[0] fold, 16 of the 65 seeds have such a pair instead of 26. It meets target 1 on
+seeds 1 to 32 and 88498 but misses on three of the seeds 33 to 64, so it moves the misses to other
+bases rather than removing them. The upper bg[0] fold gives streams different orders of bank
+groups, and two streams in different orders meet in one bank group at some steps whatever their
+distance. Map 9 starts 4 KB-aligned streams in all four bank groups rather than two, and was slower
+on most seeds.
 
 AXI behaviour
 -------------
@@ -2068,7 +2138,9 @@ Common conditions
 - All four ports active. RREADY and BREADY are always high. AxQOS is 0 and ``port_urgent`` is low.
 - Every burst uses AxSIZE 5. A write beat carries random data and all 32 strobes set.
 - Each port has its own generator, ``std::mt19937_64`` seeded with 16 x seed + p, where seed is the
-  test's seed (1 for the target runs). A draw in [0, N) is the next 64-bit output modulo N.
+  test's seed. A draw in [0, N) is the next 64-bit output modulo N.
+- Targets 2 to 4 are measured on seed 1. Target 1 is measured on seeds 1 to 64 and 88498, and must
+  hold on each of them.
 - A port keeps at most 32 read beats outstanding (AR accepted, R not yet returned) and at most 32
   write beats outstanding (AW accepted, B not yet returned), and otherwise issues as fast as the
   handshakes allow.
@@ -2221,12 +2293,12 @@ Two reads from one port    0.01%       0.00%
 Ready, not issued          0.83%       1.30%
 =========================  ==========  ==========
 
-Target 1 is met at 89.78%. Under the default map a port stays on one page per pseudo-channel for
+Seed 1 gives 89.78%. Under the default map a port stays on one page per pseudo-channel for
 eight bursts, and the lookahead keeps that page open between them, so only 1,557 of the 3,890
 activates reopen the row last closed in their bank. The largest cause left is tCCD_L: two ports
 whose streams are in one bank group of a pseudo-channel share its one column per cycle until one of
-them moves on. The figures of
-the previous default map and of the other maps tried are in section Choice of the default map.
+them moves on. The figures of the previous default map, of the other maps tried and of the other
+seeds, two of which miss target 1, are in section Choice of the default map.
 
 Read latency bound
 ------------------
