@@ -7,6 +7,7 @@ module sbm_page_policy
     input cfg_t cfg,
     input q_view_t [QUEUE_DEPTH-1:0] rq_view,
     input q_view_t [QUEUE_DEPTH-1:0] wq_view,
+    input logic [QUEUE_DEPTH-1:0] wq_no_column,  // writes that may leave without a DRAM column
     input col_issue_t [COL_SLOTS-1:0] sched_col_issue,
     input bank_mask_t refresh_urgent,
     input logic sched_dir_write,  // direction of this cycle's search
@@ -397,7 +398,8 @@ module sbm_page_policy
   // PAGE-MATCH FLAGS
   // Entries issued or marked this cycle are left out, so the flags count only hits that are
   // still to be picked. In the next cycle a column of the issue registers to the bank was one
-  // of them, and the match then takes three hits instead of two.
+  // of them, and the match then takes three hits instead of two. A write that may complete
+  // without a column is left out as well, because nothing would close the page after it.
   entry_mask_t                 rq_queued_hit;
   entry_mask_t                 wq_queued_hit;
   tally_t      [NUM_BANKS-1:0] rd_tally;
@@ -416,7 +418,7 @@ module sbm_page_policy
     assign rq_queued_hit[i] = rq_view[i].valid && !rq_view[i].issued && rq_view[i].hit &&
         !rq_view[i].fwd && !rq_marked[i];
     assign wq_queued_hit[i] = wq_view[i].valid && !wq_view[i].issued && wq_view[i].hit &&
-        !wq_marked[i];
+        !wq_no_column[i] && !wq_marked[i];
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_tally
@@ -516,7 +518,8 @@ module sbm_page_policy
   // HOLD LIMIT
   // Every column without auto-precharge in adaptive mode holds its bank, and a queued hit ends
   // the hold at once, so only a pending match alone keeps a bank held for long. The count starts
-  // at one in the column's issue cycle, so the hold runs out HOLD cycles after it.
+  // at one in the column's issue cycle, so the hold runs out HOLD cycles after it. A write that
+  // may complete without a column does not end the hold, for the same reason as above.
   entry_mask_t                             rq_any_hit;
   entry_mask_t                             wq_any_hit;
   bank_mask_t                              queued_hit_now;
@@ -531,7 +534,8 @@ module sbm_page_policy
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_any_hit
     assign rq_any_hit[i] = rq_view[i].valid && !rq_view[i].issued && rq_view[i].hit &&
         !rq_view[i].fwd;
-    assign wq_any_hit[i] = wq_view[i].valid && !wq_view[i].issued && wq_view[i].hit;
+    assign wq_any_hit[i] = wq_view[i].valid && !wq_view[i].issued && wq_view[i].hit &&
+        !wq_no_column[i];
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_hit_now

@@ -48,6 +48,7 @@ module sbm_pc
   logic        [   COL_SLOTS-1:0][     AXI_DATA_W-1:0] wq_wbuf_data;
   logic        [   COL_SLOTS-1:0][     AXI_STRB_W-1:0] wq_wbuf_strb;
   logic        [ QUEUE_DEPTH-1:0]                      wq_complete;
+  logic        [ QUEUE_DEPTH-1:0]                      wq_no_column;
   rmw_insert_t [INSERT_LANES-1:0]                      wq_rmw_insert;
   logic        [             1:0]                      wq_rmw_lanes;
   logic        [             1:0]                      wq_rmw_credit;
@@ -146,6 +147,7 @@ module sbm_pc
       .wq_wbuf_odd_credit  (wq_wbuf_odd_credit),
       .wq_count            (wq_count),
       .wq_complete         (wq_complete),
+      .wq_no_column        (wq_no_column),
       .rr_rmw_fill         (rr_rmw_fill),
       .sched_rmw_free      (sched_rmw_free),
       .sched_rmw_free_entry(sched_rmw_free_entry),
@@ -172,6 +174,7 @@ module sbm_pc
       .cfg                 (cfg),
       .rq_view             (rq_view),
       .wq_view             (wq_view),
+      .wq_no_column        (wq_no_column),
       .refresh_urgent      (urgent_bank),
       .sched_dir_write     (sched_dir_write),
       .sched_col_issue     (sched_col_issue),

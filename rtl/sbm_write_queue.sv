@@ -30,6 +30,7 @@ module sbm_write_queue
     output logic [1:0] wq_wbuf_odd_credit,
     output logic [QCOUNT_W-1:0] wq_count,
     output logic [DEPTH-1:0] wq_complete,  // ready to leave without a DRAM write
+    output logic [DEPTH-1:0] wq_no_column,  // may leave without a DRAM write, by view position
     input rmw_fill_t [COL_SLOTS-1:0] rr_rmw_fill,
     input logic [COL_SLOTS-1:0] sched_rmw_free,  // entry freed: data sent, or completion
     input logic [COL_SLOTS-1:0][RMW_IDX_W-1:0] sched_rmw_free_entry,
@@ -40,7 +41,9 @@ module sbm_write_queue
 
   localparam int unsigned BANK_SLOTS = SLOTS / 2;  // slots of one parity
   localparam int unsigned BANK_IDX_W = SLOT_W - 1;
-  localparam int unsigned AUX_W = 1;  // full-mask bit
+  localparam int unsigned AUX_W = 2;  // {no-column class, full mask}
+  localparam int unsigned AUX_FULL = 0;
+  localparam int unsigned AUX_NO_COLUMN = 1;
   localparam int unsigned FWD_COUNT_W = QCOUNT_W;
   localparam int unsigned BUFFER_W = AXI_STRB_W + AXI_DATA_W;  // {strobes, data}
   localparam int unsigned RAW_PORT = COL_SLOTS;  // host read lanes
@@ -144,7 +147,7 @@ module sbm_write_queue
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (candidate[i]) begin
         found.match = 1'b1;
-        found.full  = found.full | aux[i][0];
+        found.full  = found.full | aux[i][AUX_FULL];
         found.ptr   = found.ptr | ptr[i];
       end
     end
@@ -162,6 +165,8 @@ module sbm_write_queue
   bank_t [INSERT_LANES-1:0]             lane_bank;
   row_t  [INSERT_LANES-1:0]             lane_row;
   col_t  [INSERT_LANES-1:0]             lane_col;
+  logic  [INSERT_LANES-1:0]             lane_full;
+  logic  [INSERT_LANES-1:0]             lane_done;  // from the RMW classes below
   logic  [INSERT_LANES-1:0][ AUX_W-1:0] lane_aux;
 
   for (genvar l = 0; l < INSERT_LANES; l++) begin : g_lane
@@ -176,7 +181,8 @@ module sbm_write_queue
     assign lane_bank[l]  = wr_insert[l].bank;
     assign lane_row[l]   = wr_insert[l].row;
     assign lane_col[l]   = wr_insert[l].col;
-    assign lane_aux[l]   = &wr_insert[l].strb;
+    assign lane_full[l]  = &wr_insert[l].strb;
+    assign lane_aux[l]   = {lane_done[l], lane_full[l]};
   end
 
   // OLDER-WRITE SEARCH
@@ -210,7 +216,6 @@ module sbm_write_queue
   // Releases of the WAW wait use the issue registers directly, so a write inserted in the cycle
   // its older write is in them is released in that cycle.
   logic [INSERT_LANES-1:0]                lane_rmw;
-  logic [INSERT_LANES-1:0]                lane_done;
   logic [INSERT_LANES-1:0][RMW_IDX_W-1:0] lane_rmw_entry;
   logic [INSERT_LANES-1:0]                lane_wait;
   logic [INSERT_LANES-1:0][   QIDX_W-1:0] lane_wait_tag;
@@ -270,6 +275,13 @@ module sbm_write_queue
   assign wq_view     = cam_view;
   assign wq_count    = QCOUNT_W'(cam_count);
   assign wq_complete = cam_done;
+
+  // NO-COLUMN FLAGS
+  // A write with no strobes or a scrub is flagged until it turns ready for a column. Only a scrub
+  // whose old data show a CE ever does, so the flag equals the CAM's done bit.
+  for (genvar i = 0; i < DEPTH; i++) begin : g_no_column
+    assign wq_no_column[i] = cam_view[i].valid && cam_aux[i][AUX_NO_COLUMN] && !cam_view[i].ready;
+  end
 
   // RAW LOOKUP
   // The slot of the youngest match is read from the payload, so it follows one cycle later.
@@ -369,7 +381,7 @@ module sbm_write_queue
       .rst_n               (rst_n),
       .ecc_enable          (ecc_enable),
       .wr_insert           (wr_insert),
-      .lane_full           (lane_aux),
+      .lane_full           (lane_full),
       .lanes_same_block    (lane_stale[0]),
       .cam_push_ptr        (cam_push_ptr),
       .lane0_slot          (lane_slot[0]),

@@ -158,6 +158,7 @@ module sbm_bypass_bound_formal
   end
 
   // PAGE POLICY
+  // No write completes without a column here, because the write CAM takes no completions.
   /* verilator lint_off PINCONNECTEMPTY */
   sbm_page_policy u_policy (
       .clk                 (clk),
@@ -165,6 +166,7 @@ module sbm_bypass_bound_formal
       .cfg                 (cfg),
       .rq_view             (rq_view),
       .wq_view             (wq_view),
+      .wq_no_column        ('0),
       .sched_col_issue     (sched_col_issue),
       .refresh_urgent      (refresh_urgent),
       .sched_dir_write     (sched_dir_write),

@@ -10,6 +10,7 @@ module sbm_page_policy_chk
     input cfg_t                          cfg,
     input q_view_t     [QUEUE_DEPTH-1:0] rq_view,
     input q_view_t     [QUEUE_DEPTH-1:0] wq_view,
+    input logic        [QUEUE_DEPTH-1:0] wq_no_column,
     input bank_mask_t                    refresh_urgent,
     input logic                          sched_dir_write,
     input col_issue_t  [  COL_SLOTS-1:0] sched_col_issue,
@@ -39,9 +40,11 @@ module sbm_page_policy_chk
     return entry.ready && (write || !entry.fwd);
   endfunction
 
-  // Page matches count every queued hit, also one that waits on a write, but not one that issued.
-  function automatic logic queued_hit(input q_view_t entry, input logic write);
-    return entry.valid && !entry.issued && entry.hit && (write || !entry.fwd);
+  // Page matches count every queued hit, also one that waits on a write, but not one that issued
+  // and not a write that may complete without a column.
+  function automatic logic queued_hit(input q_view_t entry, input logic write,
+                                      input logic no_column);
+    return entry.valid && !entry.issued && entry.hit && (write || !entry.fwd) && !no_column;
   endfunction
 
   function automatic q_view_t view_of(input logic write, input int i);
@@ -263,11 +266,11 @@ module sbm_page_policy_chk
     ref_wr_hit_d = '0;
     ref_limited_d = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (queued_hit(rq_view[i], 1'b0) && !ref_rd_named[i]) begin
+      if (queued_hit(rq_view[i], 1'b0, 1'b0) && !ref_rd_named[i]) begin
         ref_rd_hit_d[rq_view[i].bank] = 1'b1;
         ref_hits[rq_view[i].bank] = ref_hits[rq_view[i].bank] + 1'b1;
       end
-      if (queued_hit(wq_view[i], 1'b1) && !ref_wr_named[i]) begin
+      if (queued_hit(wq_view[i], 1'b1, wq_no_column[i]) && !ref_wr_named[i]) begin
         ref_wr_hit_d[wq_view[i].bank] = 1'b1;
         ref_hits[wq_view[i].bank] = ref_hits[wq_view[i].bank] + 1'b1;
       end
@@ -322,8 +325,8 @@ module sbm_page_policy_chk
     ref_any_column = '0;
     ref_row_touch = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (queued_hit(rq_view[i], 1'b0)) ref_hit_now[rq_view[i].bank] = 1'b1;
-      if (queued_hit(wq_view[i], 1'b1)) ref_hit_now[wq_view[i].bank] = 1'b1;
+      if (queued_hit(rq_view[i], 1'b0, 1'b0)) ref_hit_now[rq_view[i].bank] = 1'b1;
+      if (queued_hit(wq_view[i], 1'b1, wq_no_column[i])) ref_hit_now[wq_view[i].bank] = 1'b1;
     end
     for (int s = 0; s < COL_SLOTS; s++) begin
       if (ref_column[s]) begin
@@ -548,6 +551,21 @@ module sbm_page_policy_chk
     column_still_hit :
     assert property (@(posedge clk) disable iff (!rst_n)
         ref_column[s] && ref_found[s] |-> ref_named_entry[s].hit);
+
+    // The page match leaves out the writes flagged as leaving without a column, which is safe
+    // only while every write that the flags count leaves by a column.
+    completion_was_flagged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_col_issue[s].valid && sched_col_issue[s].write && sched_col_issue[s].fwd &&
+        ref_found[s] |-> wq_no_column[ref_pos[s]])
+    else
+      $error("page policy: slot %0d completes a write not flagged as leaving without a column", s);
+
+    write_column_not_flagged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ref_column[s] && sched_col_issue[s].write && ref_found[s] |-> !wq_no_column[ref_pos[s]])
+    else
+      $error("page policy: slot %0d writes a column for a write flagged as leaving without one", s);
   end
 
   // NEAR-LIMIT BLOCK BY BANK
@@ -629,6 +647,7 @@ bind sbm_page_policy sbm_page_policy_chk u_sbm_page_policy_chk (
     .cfg                 (cfg),
     .rq_view             (rq_view),
     .wq_view             (wq_view),
+    .wq_no_column        (wq_no_column),
     .refresh_urgent      (refresh_urgent),
     .sched_dir_write     (sched_dir_write),
     .sched_col_issue     (sched_col_issue),

@@ -21,7 +21,7 @@ module sbm_write_queue_chk
     input q_view_t    [       DEPTH-1:0]                 wq_view,
     input logic       [       DEPTH-1:0]                 cam_issued,
     input logic       [       DEPTH-1:0][     IDX_W-1:0] cam_ptr,
-    input logic       [       DEPTH-1:0][           0:0] cam_aux,
+    input logic       [       DEPTH-1:0][           1:0] cam_aux,
     input logic       [INSERT_LANES-1:0][     IDX_W-1:0] cam_push_ptr,
     input q_issue_t   [   COL_SLOTS-1:0]                 wq_issue,
     input wbuf_read_t [   COL_SLOTS-1:0]                 sched_wbuf_read,
