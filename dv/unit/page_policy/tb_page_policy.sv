@@ -1,4 +1,4 @@
-// Directed unit testbench of the page policy's pending match, hold limit and near-limit block.
+// Directed unit testbench of the page policy's pending match, hold limit, near-limit block and completions.
 module tb_page_policy;
   import sbm_pkg::*;
 
@@ -7,6 +7,7 @@ module tb_page_policy;
   cfg_t                          cfg;
   q_view_t     [QUEUE_DEPTH-1:0] rq_view;
   q_view_t     [QUEUE_DEPTH-1:0] wq_view;
+  logic        [QUEUE_DEPTH-1:0] wq_no_column;
   col_issue_t  [  COL_SLOTS-1:0] col_issue;
   bank_mask_t                    refresh_urgent;
   logic                          dir_write;
@@ -33,6 +34,7 @@ module tb_page_policy;
       .cfg                 (cfg),
       .rq_view             (rq_view),
       .wq_view             (wq_view),
+      .wq_no_column        (wq_no_column),
       .sched_col_issue     (col_issue),
       .refresh_urgent      (refresh_urgent),
       .sched_dir_write     (dir_write),
@@ -124,6 +126,7 @@ module tb_page_policy;
     cfg.policy_hold = POLICY_HOLD_DEFAULT;
     rq_view = '0;
     wq_view = '0;
+    wq_no_column = '0;
     col_issue = '0;
     refresh_urgent = '0;
     dir_write = 1'b0;
@@ -344,6 +347,88 @@ module tb_page_policy;
     check(blocked[2], "V at the lowered limit does not block the younger hit");
   endtask
 
+  // WRITES WITHOUT A COLUMN
+  // A scrub write waiting for its old data and a write with no strobes hold a hit bit, but may
+  // complete without a column. They keep no page open, end no hold and count at no switch, so
+  // the RMW read of a clean scrub closes its page. A scrub whose old data show a CE counts again.
+  task automatic scrub_read_closes(input int hold);
+    start($sformatf("scrub read, hold %0d", hold));
+    cfg.policy_hold = HOLD_W'(hold);
+    rq_view[0] = entry(6'd50, OPEN_ROW);
+    wq_view[0] = entry(6'd51, OPEN_ROW, 1'b0);
+    wq_no_column[0] = 1'b1;
+    next_cycle();
+    check(ap_bank[BANK], "the RMW read of a scrub keeps the page open for the scrub write");
+    check(bank_hit[BANK], "the RMW read is not a queued hit");
+    wq_view[1] = entry(6'd52, OPEN_ROW, 1'b0);
+    wq_no_column[1] = 1'b1;
+    next_cycle();
+    check(ap_bank[BANK], "two writes without a column keep the page open");
+    wq_view[0].ready = 1'b1;
+    wq_no_column[0]  = 1'b0;
+    settle();
+    check(ap_bank[BANK], "a scrub write-back counts before its flags are registered");
+    next_cycle();
+    check(!ap_bank[BANK], "a scrub write-back does not count as a queued hit");
+  endtask
+
+  // The read's column is chosen without auto-precharge for a pending beat, which never enters.
+  // The write with no strobes beside it completes in slot 1 two cycles after the column.
+  task automatic hold_past_completion(input int hold);
+    start($sformatf("hold %0d, write without a column", hold));
+    cfg.policy_hold = HOLD_W'(hold);
+    rq_view[0] = entry(6'd1, OPEN_ROW);
+    wq_view[0] = entry(6'd2, OPEN_ROW, 1'b0);
+    wq_no_column[0] = 1'b1;
+    rd_tag[0] = tag(OPEN_ROW);
+    next_cycle();
+    check(!ap_bank[BANK], "a pending beat does not keep the page open");
+    col_issue[0] = column(6'd1);
+    rd_tag = '0;
+    for (int k = 0; k <= hold + 3; k++) begin
+      bit expect_close;
+      settle();
+      expect_close = k >= 1 && k >= hold;
+      check(hold_close[BANK] == expect_close, $sformatf(
+            "%0d cycles after the column's issue, close %0b, expected %0b",
+            k,
+            hold_close[BANK],
+            expect_close
+            ));
+      next_cycle();
+      col_issue = '0;
+      if (k == 0) begin
+        rq_view[0].issued = 1'b1;
+        rq_view[0].ready  = 1'b0;
+      end
+      if (k == 1) begin
+        rq_view[0]   = '0;
+        col_issue[1] = '{valid: 1'b1, write: 1'b1, fwd: 1'b1, ptr: 6'd2, bank: BANK, default: '0};
+      end
+      if (k == 2) wq_view[0].issued = 1'b1;
+      if (k == 3) begin
+        wq_view[0] = '0;
+        wq_no_column[0] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic switch_past_no_column();
+    start("switch, write without a column");
+    rq_view[0] = entry(6'd60, OPEN_ROW);
+    wq_view[0] = entry(6'd61, OPEN_ROW, 1'b0);
+    wq_no_column[0] = 1'b1;
+    next_cycle();
+    check(ap_switch[BANK], "a write without a column keeps the page open across a switch");
+    rq_view[0] = '0;
+    next_cycle();
+    check(!bank_hit[BANK], "a write without a column counts as a queued hit");
+    wq_no_column[0] = 1'b0;
+    next_cycle();
+    check(bank_hit[BANK], "a write waiting on an older write is not a queued hit");
+    check(!ap_switch[BANK], "a queued write does not keep the page open across a switch");
+  endtask
+
   initial begin
     checks = 0;
     errors = 0;
@@ -364,6 +449,11 @@ module tb_page_policy;
     near_in_flight();
     near_write_release();
     near_limit_change();
+    scrub_read_closes(16);
+    scrub_read_closes(0);
+    hold_past_completion(4);
+    hold_past_completion(1);
+    switch_past_no_column();
 
     $display("page_policy: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "page_policy failed");
