@@ -222,6 +222,25 @@ The page-match flags count every queued hit, including a read that waits on a wr
 the entries already issued or held in the issue registers. The at-limit flags count the increments
 applied in their own cycle. The bypass and disable events leave the unit from flops.
 
+Writes that may complete without a column are flagged by the write queue (``wq_no_column``, by view
+position). These are writes with no strobes, and scrubs until their old data show a CE. The flag is
+a second aux bit of the CAM, written at insert from the write's class and masked once the entry is
+ready for a column, which only a corrected scrub ever is. The page-match flags and the hold leave
+flagged writes out. The flag is one gate from the CAM's flops, and the auto-precharge decision
+still reads only registered flags.
+
+We weighed two ways to close a page whose last hit leaves its queue without a column:
+
+- Leave such writes out of the page match, so the column before them closes the page. Every write
+  that the flags count then leaves by a column, and the rules above close the page after it.
+- Start the hold of the bank when such a write completes. A scrub's page would then stay open
+  through its RMW read and the return and decode of the old data, although the scrub is nearly
+  always clean, and POLICY.HOLD 0 would need a close path that does not exist now.
+
+We took the first. A corrected scrub then needs an ACT for its write-back, which is rare. The
+policy checker asserts the condition that the fix rests on: a completion in the issue registers
+always names a flagged write, and a column write never does.
+
 The near-limit block needs to know whether the column in the issue registers is younger than a
 request that its increment takes to the limit. Finding that from the issue registers would put a
 pointer compare, a 64-entry prefix and a reduction in front of the search. Instead, while the view
@@ -630,7 +649,8 @@ data and is cleared by ``rr_rmw_fill`` for the entry's RMW buffer entry, which t
 key. ``done`` marks a write that leaves without a write: it is set for a no-strobe write and a
 scrub at insert and cleared when a scrub's old data hold a CE. An entry is ready for the column
 search with none of the three set, and ready to complete with ``done`` alone. Both are registered
-bits of the view, so the search still reads flops only.
+bits of the view, so the search still reads flops only. The aux field also carries the class, for
+the page policy (see Page policy).
 
 The same lookup over the stale marks that serves host reads finds the WAW wait and the source of
 the RMW read, keyed by the write lane's own block. Because writes of one block leave in queue order,

@@ -932,7 +932,14 @@ broadcasts to both queues of the pseudo-channel:
 - PRE(b), a column with auto-precharge to b, and REFPB(b) clear every hit bit of bank b.
 - PREA and REFAB clear every hit bit of the pseudo-channel.
 
-Bank b has a page match when more than one queued request, counting both queues, holds a hit on b.
+A queued request whose hit bit is set is a queued hit on its bank, with one exception. A write that
+may complete without a DRAM access keeps its hit bit but is not a queued hit. With ECC on these are
+a write with no strobes, and a scrub write until its old data show a correctable error (see Ordering
+with ECC on). Such a write therefore keeps no page open, and every queued hit leaves its queue by a
+column. A scrub write whose old data show a correctable error is a queued hit from then on, and its
+write-back may need an ACT of its own.
+
+Bank b has a page match when more than one queued hit, counting both queues, is on b.
 
 Bank b has a pending match when a pending beat of the pseudo-channel, read or write, is to the row
 that b has open. A beat is pending while its port holds it between the handshake (AR for a read, W
@@ -974,7 +981,7 @@ Hold limit
 A column chosen in cycle c without auto-precharge, in adaptive mode with POLICY.HOLD not 0, holds
 its bank b. The hold ends when one of these happens first:
 
-- a queued request of either queue holds a hit on b,
+- either queue holds a queued hit on b,
 - b closes (PRE, PREA, auto-precharge, or refresh),
 - another column to b is chosen, which starts a new hold if it has no auto-precharge either.
 
@@ -1016,9 +1023,9 @@ Direction switch
 ~~~~~~~~~~~~~~~~
 
 In adaptive mode the column commands chosen in the last cycle of a batch (at most two) carry
-auto-precharge unless the queue of the incoming direction holds a hit on their page, or, while
-POLICY.HOLD is not 0, a pending beat of the incoming direction is to their page. Fewer stale pages
-are then left for the other direction, as the reference document describes for the last two
+auto-precharge unless the queue of the incoming direction holds a queued hit on their page, or,
+while POLICY.HOLD is not 0, a pending beat of the incoming direction is to their page. Fewer stale
+pages are then left for the other direction, as the reference document describes for the last two
 transactions (section Description). A read and a write to one page split across the two queues at a
 switch are served as hits, without closing and reopening the page.
 
@@ -1449,7 +1456,8 @@ With SCRUB_INTERVAL nonzero and ECC_CTRL.EN set, each pseudo-channel reads every
 in turn, one block every SCRUB_INTERVAL cycles, with the column counting fastest, then the bank,
 then the row. A scrub read that finds a CE writes the corrected block back. A clean scrub read and
 one that finds a UE write nothing. Every scrub read is counted in CNT_SCRUB and every write-back in
-CNT_SCRUB_WB. SCRUB_INTERVAL is 0 (off) after reset.
+CNT_SCRUB_WB. SCRUB_INTERVAL is 0 (off) after reset. A scrub write keeps no page open for itself
+(see Hits and page match).
 
 Scrub writes are read-modify-writes, which exist only with ECC on, so with EN clear the scrub is off
 whatever SCRUB_INTERVAL holds. The register can still be written and read.
