@@ -17,7 +17,8 @@ module sbm_bank_timing
     output logic                        timing_faw_ok_after_act,
     output logic                        timing_prea_ok,
     output logic                        timing_refab_ok,
-    output logic                        timing_all_closed
+    output logic                        timing_all_closed,
+    output bank_mask_t                  timing_refreshing         // after REFPB or RFM
 );
 
   // Every timer holds the distance in CK from the start of the previous cycle to the earliest
@@ -383,6 +384,7 @@ module sbm_bank_timing
   // cycle after any command.
   logic issued;
   logic [NUM_BANKS-1:0] bank_closed;
+  bank_mask_t refreshing_d;
 
   assign issued = sched_row_issue.cmd != ROW_NOP || col_any != '0;
 
@@ -392,6 +394,13 @@ module sbm_bank_timing
     end
   end
 
+  // REFRESHING BANKS
+  // tRFCpb and tRFM run in the precharge timer, which no other command loads before they end.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_refreshing
+    assign refreshing_d[b] = ((row_refpb || row_rfm) && sched_row_issue.bank == bank_t'(b)) ||
+        (timing_refreshing[b] && rp_d[b].value != '0);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timing_bank_ready       <= '0;
@@ -399,6 +408,7 @@ module sbm_bank_timing
       timing_prea_ok          <= 1'b0;
       timing_refab_ok         <= 1'b0;
       timing_all_closed       <= 1'b0;
+      timing_refreshing       <= '0;
     end else begin
       timing_bank_ready       <= bank_ready_d;
       // One more activate in the next cycle would make today's third latest the fourth.
@@ -406,6 +416,7 @@ module sbm_bank_timing
       timing_prea_ok          <= &bank_prea_ok;
       timing_refab_ok         <= &bank_refab_ok;
       timing_all_closed       <= &bank_closed && !issued;
+      timing_refreshing       <= refreshing_d;
     end
   end
 

@@ -95,6 +95,8 @@ module sbm_pc
   ref_req_t                                            refresh_req;
   bank_mask_t                                          refresh_urgent;
   logic                                                refresh_due;
+  logic                                                refresh_limit;
+  bank_mask_t                                          timing_refreshing;
 
   // ROW-HAMMER TRACKER
   rfm_req_t                                            rh_rfm_req;
@@ -205,20 +207,24 @@ module sbm_pc
       .timing_faw_ok_after_act(timing_faw_ok_after_act),
       .timing_prea_ok         (timing_prea_ok),
       .timing_refab_ok        (timing_refab_ok),
-      .timing_all_closed      (timing_all_closed)
+      .timing_all_closed      (timing_all_closed),
+      .timing_refreshing      (timing_refreshing)
   );
 
   sbm_refresh u_refresh (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .pwr_pc_ctrl    (pwr_pc_ctrl),
-      .sched_row_issue(sched_row_issue),
-      .policy_bank_hit(policy_bank_hit),
-      .sched_idle     (sched_idle),
-      .refresh_req    (refresh_req),
-      .refresh_urgent (refresh_urgent),
-      .refresh_due    (refresh_due)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .pwr_pc_ctrl      (pwr_pc_ctrl),
+      .sched_row_issue  (sched_row_issue),
+      .policy_bank_hit  (policy_bank_hit),
+      .sched_idle       (sched_idle),
+      .timing_refreshing(timing_refreshing),
+      .rh_owed          (rh_owed),
+      .refresh_req      (refresh_req),
+      .refresh_urgent   (refresh_urgent),
+      .refresh_due      (refresh_due),
+      .refresh_limit    (refresh_limit)
   );
 
   sbm_rh_tracker u_rh_tracker (
@@ -270,6 +276,7 @@ module sbm_pc
       .timing_refab_ok        (timing_refab_ok),
       .timing_all_closed      (timing_all_closed),
       .refresh_urgent         (refresh_urgent),
+      .refresh_limit          (refresh_limit),
       .rh_rfm_req             (rh_rfm_req),
       .rh_act_block           (rh_act_block),
       .sched_idle             (sched_idle),

@@ -7,13 +7,16 @@ module sbm_refresh
     /* verilator lint_off UNUSEDSIGNAL */  // refresh fields, stop and restart, command and bank only
     input  cfg_t         cfg,
     input  pwr_pc_ctrl_t pwr_pc_ctrl,
-    input  row_cmd_t     sched_row_issue,  // issued this cycle
+    input  row_cmd_t     sched_row_issue,    // issued this cycle
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bank_mask_t   policy_bank_hit,  // banks with queued hits
-    input  logic         sched_idle,       // no queued request
+    input  bank_mask_t   policy_bank_hit,    // banks with queued hits
+    input  logic         sched_idle,         // no queued request
+    input  bank_mask_t   timing_refreshing,  // after REFPB or RFM
+    input  bank_mask_t   rh_owed,            // mitigation owed, RFM to follow
     output ref_req_t     refresh_req,
-    output bank_mask_t   refresh_urgent,   // policy-disabled, no new ACT
-    output logic         refresh_due
+    output bank_mask_t   refresh_urgent,     // policy-disabled, no new ACT
+    output logic         refresh_due,
+    output logic         refresh_limit       // debt at POSTPONE_LIMIT, no RFM
 );
 
   localparam int unsigned DEBT_W = REF_DEBT_W + 1;
@@ -107,22 +110,41 @@ module sbm_refresh
   end
 
   // TARGET BANK
-  // Prefer banks of the round with no queued hits. An urgent target is held until a refresh
-  // issues, so that the bank it disables can drain and close.
+  // Prefer banks of the round that are not busy (Refreshing, owing an RFM or refreshed by the
+  // issue register) and have no queued hits. An urgent refresh passes over busy banks before banks
+  // with hits, because an RFM could hold its bank past the limit. An urgent target is held until a
+  // refresh issues, so that the bank it disables can drain and close.
   logic       urgent_q;
+  logic       urgent_d;
   bank_t      target_q;
   bank_t      target_d;
   bank_mask_t target_mask_q;
   bank_mask_t target_mask_d;
+  bank_mask_t busy_mask;
+
+  assign busy_mask = timing_refreshing | rh_owed |
+      ((sched_row_issue.cmd inside {ROW_REFPB, ROW_RFM}) ? issued_mask : '0);
 
   function automatic bank_mask_t lowest_bank(input bank_mask_t mask);
     return mask & (~mask + bank_mask_t'(1));
   endfunction
 
-  function automatic bank_mask_t choose_mask(input bank_mask_t done, input bank_mask_t hit);
+  function automatic bank_mask_t choose_mask(input bank_mask_t done, input bank_mask_t hit,
+                                             input bank_mask_t busy, input logic urgent);
+    bank_mask_t left;
+    bank_mask_t ready;
     bank_mask_t quiet;
-    quiet = ~done & ~hit;
-    return (quiet != '0) ? lowest_bank(quiet) : lowest_bank(~done);
+    bank_mask_t first;
+    bank_mask_t second;
+    left   = ~done;
+    ready  = left & ~busy;
+    quiet  = left & ~hit;
+    first  = urgent ? ready : quiet;
+    second = urgent ? quiet : ready;
+    if ((ready & quiet) != '0) return lowest_bank(ready & quiet);
+    if (first != '0) return lowest_bank(first);
+    if (second != '0) return lowest_bank(second);
+    return lowest_bank(left);
   endfunction
 
   function automatic bank_t mask_bank(input bank_mask_t mask);
@@ -138,7 +160,7 @@ module sbm_refresh
     if (urgent_q && !issued && !restart) begin
       target_mask_d = target_mask_q;
     end else begin
-      target_mask_d = choose_mask(done_d, policy_bank_hit);
+      target_mask_d = choose_mask(done_d, policy_bank_hit, busy_mask, urgent_d);
     end
   end
 
@@ -152,8 +174,8 @@ module sbm_refresh
   logic  owed;
   logic  postpone;
   logic  pull_in;
-  logic  urgent_d;
   logic  due_d;
+  logic  limit_d;
 
   assign pullin_floor = -debt_t'(cfg.ref_pullin_limit);
   assign urgent_level = (cfg.ref_postpone_limit > REF_DEBT_W'(2)) ?
@@ -164,6 +186,10 @@ module sbm_refresh
   assign postpone = all_bank_q ? !sched_idle : (~done_d & ~policy_bank_hit) == '0;
   assign pull_in = sched_idle && !owed && debt_d > pullin_floor;
   assign due_d = (owed && (urgent_d || !postpone)) || pull_in;
+
+  // RFMs stop while the debt is at the limit. An RFM then could keep the next target Refreshing
+  // past the following interval, when a late refresh leaves the debt at the urgent level.
+  assign limit_d = owed && debt_d >= debt_t'(cfg.ref_postpone_limit);
 
   // A refresh picked this cycle issues in the next one, when the scheduler masks the request if
   // its bank matches. If the target moves now (also at a restart), that mask would miss, so the
@@ -183,6 +209,7 @@ module sbm_refresh
 
   // REGISTERS
   bank_mask_t urgent_mask_q;
+  logic       limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,6 +221,7 @@ module sbm_refresh
       target_mask_q <= bank_mask_t'(1);
       urgent_q      <= 1'b0;
       urgent_mask_q <= '0;
+      limit_q       <= 1'b0;
       req_valid_q   <= 1'b0;
     end else begin
       armed_q       <= armed_q || restart;
@@ -204,6 +232,7 @@ module sbm_refresh
       target_mask_q <= target_mask_d;
       urgent_q      <= urgent_d;
       urgent_mask_q <= urgent_mask_d;
+      limit_q       <= limit_d;
       req_valid_q   <= req_valid_d;
     end
   end
@@ -216,5 +245,6 @@ module sbm_refresh
   assign refresh_req.bank_mask = target_mask_q;
   assign refresh_due           = urgent_q && armed_q;
   assign refresh_urgent        = running ? urgent_mask_q : '0;
+  assign refresh_limit         = running && limit_q;
 
 endmodule

@@ -38,6 +38,7 @@ module sbm_scheduler
     input  logic                                                  timing_refab_ok,
     input  logic                                                  timing_all_closed,
     input  bank_mask_t                                            refresh_urgent,
+    input  logic                                                  refresh_limit,
     input  rfm_req_t                                              rh_rfm_req,
     input  bank_mask_t                                            rh_act_block,
     output logic                                                  sched_idle,
@@ -233,7 +234,8 @@ module sbm_scheduler
 
   // An urgent all-bank refresh holds back the RFM, because an RFM would keep its bank refreshing
   // for tRFM while the refresh waits for the other pseudo-channel. Below the urgent level this
-  // channel offers no REFAB while an RFM is owed, so the peer never refreshes alone.
+  // channel offers no REFAB while an RFM is owed, so the peer never refreshes alone. At the debt
+  // limit only the RFM itself waits, and the PRE of its bank goes on.
   assign rfm_pending  = rh_rfm_req.valid && !issue_rfm && !(ref_all_pending && ref_urgent_any);
   assign rfm_pre_now  = |(rh_rfm_req.bank_mask & open_bank & pre_ok);
   assign rfm_bank_now = |(rh_rfm_req.bank_mask & ~open_bank & ref_ok);
@@ -261,7 +263,7 @@ module sbm_scheduler
     if (rfm_pending) begin
       if (rfm_pre_now) begin
         rfm_row_cmd = '{cmd: ROW_PRE, bank: rh_rfm_req.bank, row: '0};
-      end else if (rfm_bank_now) begin
+      end else if (rfm_bank_now && !refresh_limit) begin
         rfm_row_cmd = '{cmd: ROW_RFM, bank: rh_rfm_req.bank, row: rh_rfm_req.row};
       end
     end

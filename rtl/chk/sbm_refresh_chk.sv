@@ -14,9 +14,17 @@ module sbm_refresh_chk
     input ref_req_t                 refresh_req,
     input bank_mask_t               refresh_urgent,
     input logic                     refresh_due,
+    input logic                     refresh_limit,
     input logic signed [DEBT_W-1:0] debt_q,
     input bank_mask_t               done_q,
     input bank_mask_t               target_mask_q,
+    input bank_mask_t               target_mask_d,
+    input bank_mask_t               done_d,
+    input bank_mask_t               busy_mask,
+    input logic                     urgent_q,
+    input logic                     urgent_d,
+    input logic                     issued,
+    input logic                     restart,
     input logic                     running
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -90,6 +98,20 @@ module sbm_refresh_chk
   bank_mask_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       refresh_req.bank_mask == bank_mask_t'(1) << refresh_req.bank);
+  limit_matches_debt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refresh_limit == (running && debt_q > 0 && debt_q >= $signed(
+      {1'b0, cfg.ref_postpone_limit}
+  )));
+
+  // TARGET
+  // A new urgent target is not busy, unless every bank left in the round is.
+  urgent_target_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cfg.ref_all_bank && urgent_d && !(urgent_q && !issued && !restart) &&
+      (~done_d & ~busy_mask) != '0 |-> (target_mask_d & busy_mask) == '0);
+  target_in_round :
+  assert property (@(posedge clk) disable iff (!rst_n) (target_mask_d & done_d) == '0);
   stopped_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !running |-> !refresh_req.valid && refresh_urgent == '0);
@@ -107,9 +129,17 @@ bind sbm_refresh sbm_refresh_chk u_sbm_refresh_chk (
     .refresh_req    (refresh_req),
     .refresh_urgent (refresh_urgent),
     .refresh_due    (refresh_due),
+    .refresh_limit  (refresh_limit),
     .debt_q         (debt_q),
     .done_q         (done_q),
     .target_mask_q  (target_mask_q),
+    .target_mask_d  (target_mask_d),
+    .done_d         (done_d),
+    .busy_mask      (busy_mask),
+    .urgent_q       (urgent_q),
+    .urgent_d       (urgent_d),
+    .issued         (issued),
+    .restart        (restart),
     .running        (running)
 );
 /* verilator lint_on SYNCASYNCNET */

@@ -28,6 +28,7 @@ module sbm_scheduler_chk
     input bank_mask_t                               pre_ok,
     input bank_mask_t                               ref_ok,
     input ref_req_t                                 refresh_req,
+    input logic                                     refresh_limit,
     input rfm_req_t                                 rh_rfm_req,
     input bank_mask_t                               rh_act_block,
     input bank_mask_t   [COL_SLOTS-1:0]             event_bank_q,
@@ -265,6 +266,9 @@ module sbm_scheduler_chk
   rfm_not_repeated :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_issue_q.cmd == ROW_RFM |-> row_issue_d.cmd != ROW_RFM);
+  rfm_held_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refresh_limit |-> row_issue_d.cmd != ROW_RFM);
   rfm_to_idle_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_issue_d.cmd == ROW_RFM |-> !timing_bank_ready[row_issue_d.bank].open &&
@@ -298,7 +302,7 @@ module sbm_scheduler_chk
       |-> row_issue_d.cmd == ROW_PRE && row_issue_d.bank == rfm_bank);
   rfm_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rfm_ready && !refresh_req.valid |-> row_issue_d.cmd == ROW_RFM);
+      rfm_ready && !refresh_req.valid && !refresh_limit |-> row_issue_d.cmd == ROW_RFM);
 
   // HOLD
   hold_stops_columns :
@@ -507,6 +511,7 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .pre_ok           (pre_ok),
     .ref_ok           (ref_ok),
     .refresh_req      (refresh_req),
+    .refresh_limit    (refresh_limit),
     .rh_rfm_req       (rh_rfm_req),
     .rh_act_block     (rh_act_block),
     .event_bank_q     (u_issue_decode.event_bank_q),
