@@ -99,6 +99,8 @@ module pc_timing_agent
   int writes_in;
   int writes_out;
   bit measure;  // record the earliest legal CK of each command
+  bit debt_check;  // hold the refresh debt to POSTPONE_LIMIT
+  int debt_max;
   int checks;
   int errors;
   int reported;
@@ -356,6 +358,34 @@ module pc_timing_agent
       fail($sformatf("%0d overflow events, model %0d", overflow_events, rh_overflows));
   endfunction
 
+  // REFRESH DEBT
+  // Intervals from the cycle after the restart pulse, less the refreshes seen here. With a command
+  // delay of 2 a refresh shows here in the cycle the controller counts it, so this debt is never
+  // above the controller's.
+  longint refresh_t0;
+  int refreshes_seen;
+
+  function automatic void watch_debt();
+    longint interval;
+    longint debt;
+    if (restart) begin
+      refresh_t0 = 4 * (cycle + 1);
+      refreshes_seen = 0;
+      return;
+    end
+    if (refresh_t0 < 0) return;
+    if (pc_row_cmd.cmd == ROW_REFPB || pc_row_cmd.cmd == ROW_REFAB) refreshes_seen++;
+    interval = cfg.ref_all_bank ? longint'(cfg.timing.refi) : longint'(cfg.timing.refi) / 16;
+    debt = (4 * cycle - refresh_t0) / interval - longint'(refreshes_seen);
+    if (debt > debt_max) debt_max = int'(debt);
+    if (debt_check) begin
+      checks++;
+      if (debt > longint'(cfg.ref_postpone_limit))
+        fail($sformatf("refresh debt %0d at CK %0d, limit %0d", debt, 4 * cycle,
+                       cfg.ref_postpone_limit));
+    end
+  endfunction
+
   // CREDITS AND INSERTS
   task automatic drive_inputs();
     int tags;
@@ -449,6 +479,9 @@ module pc_timing_agent
     reads_out = 0;
     writes_in = 0;
     writes_out = 0;
+    refresh_t0 = -1;
+    refreshes_seen = 0;
+    debt_max = 0;
     rh_reset();
   endtask
 
@@ -457,6 +490,7 @@ module pc_timing_agent
     errors = 0;
     reported = 0;
     measure = 0;
+    debt_check = 0;
     rd_insert = '0;
     wr_insert = '0;
     rr_tag_credit = '0;
@@ -475,6 +509,7 @@ module pc_timing_agent
       cycle++;
       rh_count_events();
       watch_commands();
+      watch_debt();
       drive_inputs();
     end
   end

@@ -442,6 +442,44 @@ module tb_pc_timing;
              count_kind(u_pc0.log, CMD_REFPB, -1), u_pc1.rfms);
   endtask
 
+  // Mitigations beside per-bank refresh at a postponement limit of 2, with tRFM + tFAW + 16 CK
+  // = 496 CK just inside two intervals of 256 CK. Every read goes to one of three adjacent rows in
+  // a random bank, and T = 2 makes every second ACT to a row owe an RFM.
+  task automatic case_rfm_refresh_debt();
+    cfg_t c;
+    int   sent;
+    c = default_cfg();
+    c.timing.refi = 16'd4096;
+    c.timing.rfm = 10'd456;
+    c.rh_enable = 1'b1;
+    c.rh_threshold = 14'd2;
+    c.rh_window = 16'd4;
+    c.ref_postpone_limit = 5'd2;
+    c.ref_pullin_limit = 5'd0;
+    c.policy_mode = POLICY_CLOSED;
+    begin_case("rfm_refresh_debt", c, 1);
+    u_pc0.debt_check = 1;
+    u_pc1.debt_check = 1;
+    sent = 0;
+    while (sent < 1200) begin
+      if (u_pc0.pending.size() + u_pc0.reads_in - u_pc0.reads_out < 48) begin
+        u_pc0.push_read($urandom_range(15), 100 + $urandom_range(2), $urandom_range(31));
+        u_pc1.push_read($urandom_range(15), 100 + $urandom_range(2), $urandom_range(31));
+        sent++;
+      end
+      @(posedge clk);
+    end
+    wait_drained(DRAIN_LIMIT);
+    u_pc0.rh_settled();
+    u_pc1.rh_settled();
+    $display("%s: RFMs pc0 %0d pc1 %0d, REFPBs %0d %0d, largest debt %0d %0d", scenario,
+             u_pc0.rfms, u_pc1.rfms, count_kind(u_pc0.log, CMD_REFPB, -1),
+             count_kind(u_pc1.log, CMD_REFPB, -1), u_pc0.debt_max, u_pc1.debt_max);
+    check(u_pc0.rfms > 0 && u_pc1.rfms > 0, "no RFM in the refresh debt case");
+    u_pc0.debt_check = 0;
+    u_pc1.debt_check = 0;
+  endtask
+
   int seed;
 
   initial begin
@@ -463,6 +501,7 @@ module tb_pc_timing;
     case_rh_overflow();
     for (int i = 0; i < 3; i++) case_rh_random(i);
     case_row_hammer();
+    case_rfm_refresh_debt();
 
     checks += u_pc0.checks + u_pc1.checks;
     errors += u_pc0.errors + u_pc1.errors;

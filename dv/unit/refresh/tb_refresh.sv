@@ -10,9 +10,12 @@ module tb_refresh;
   row_cmd_t row_search;  // picked this cycle
   bank_mask_t bank_hit;
   logic idle;
+  bank_mask_t bank_refreshing;
+  bank_mask_t owed;
   ref_req_t req;
   bank_mask_t urgent;
   logic due;
+  logic limit;
 
   sbm_refresh u_dut (
       .clk            (clk),
@@ -22,9 +25,12 @@ module tb_refresh;
       .sched_row_issue(row_issue),
       .policy_bank_hit(bank_hit),
       .sched_idle     (idle),
+      .timing_refreshing(bank_refreshing),
+      .rh_owed          (owed),
       .refresh_req    (req),
       .refresh_urgent (urgent),
-      .refresh_due    (due)
+      .refresh_due    (due),
+      .refresh_limit  (limit)
   );
 
   initial begin
@@ -65,6 +71,8 @@ module tb_refresh;
   bit refreshed_before;
   bit restart_before;
   bit valid_before;
+  bit [NUM_BANKS-1:0] busy_before;  // Refreshing, owing an RFM, or refreshed by the issue register
+  int busy_left[NUM_BANKS];  // cycles of tRFCpb or tRFM still to run
 
   function automatic longint interval_ck();
     return cfg.ref_all_bank ? longint'(cfg.timing.refi) : longint'(cfg.timing.refi) / 16;
@@ -84,6 +92,26 @@ module tb_refresh;
     return debt >= level;
   endfunction
 
+  // A new target comes from the first class that holds a bank of the round. A busy bank is
+  // passed over before a bank with hits when the refresh is urgent, and after it otherwise.
+  function automatic bit [NUM_BANKS-1:0] target_class(input bit [NUM_BANKS-1:0] hit,
+                                                      input bit [NUM_BANKS-1:0] busy,
+                                                      input bit urgent_now);
+    bit [NUM_BANKS-1:0] left;
+    bit [NUM_BANKS-1:0] ready;
+    bit [NUM_BANKS-1:0] quiet;
+    bit [NUM_BANKS-1:0] order[4];
+    left = ~done;
+    ready = left & ~busy;
+    quiet = left & ~hit;
+    order[0] = ready & quiet;
+    order[1] = urgent_now ? ready : quiet;
+    order[2] = urgent_now ? quiet : ready;
+    order[3] = left;
+    foreach (order[k]) if (order[k] != '0) return order[k];
+    return '0;
+  endfunction
+
   // Cover counts
   int urgent_seen;
   int urgent_at_step;
@@ -95,16 +123,25 @@ module tb_refresh;
   int postponed;
   int masked;
   int resteered;
+  int busy_passed;
+  int busy_forced;
+  int limit_cycles;
+  int rfms;
 
   // STIMULUS SETTINGS OF A PHASE
   int issue_rate;  // percent per cycle while requested
   bit lazy;  // wait for urgency
+  bit at_limit;  // lazy, and wait for the debt limit too
   int idle_rate;
   int hit_density;
   int stop_rate;
   int urgent_delay;  // cycles a lazy scheduler takes to serve an urgent refresh
   int urgent_wait;
   bit restart_enable;  // restarts in mid-run
+  int rfm_rate;  // percent per cycle, RFM in a row slot with no refresh
+  int rfm_cycles;  // tRFM in cycles
+  int refpb_cycles;  // tRFCpb in cycles
+  int owed_density;
 
   // One cycle: inputs, output checks against the model, the search, then the model update.
   // A refresh picked in one cycle is in the issue register of the next.
@@ -117,6 +154,7 @@ module tb_refresh;
     bit resteer;
     bit refreshing;
     bit issue;
+    bit [NUM_BANKS-1:0] busy_now;
     @(posedge clk);
     #1;
     cycle++;
@@ -158,6 +196,9 @@ module tb_refresh;
     check(due == (armed && model_urgent(debt)), $sformatf("refresh_due %0b with debt %0d", due,
                                                            debt));
     check(req.all_bank == cfg.ref_all_bank, "refresh_req.all_bank differs from the mode");
+    check(limit == (running && debt > 0 && debt >= longint'(cfg.ref_postpone_limit)), $sformatf(
+          "refresh_limit %0b with debt %0d, limit %0d", limit, debt, cfg.ref_postpone_limit));
+    if (limit) limit_cycles++;
     if (running && model_urgent(debt)) begin
       urgent_seen++;
       if (debt == longint'(cfg.ref_postpone_limit) - 1) urgent_at_step++;
@@ -171,17 +212,22 @@ module tb_refresh;
 
     // steering among the banks not yet refreshed in the round
     if (!cfg.ref_all_bank && armed) begin
-      bit [NUM_BANKS-1:0] quiet;
-      quiet = ~done & ~hit_before;
+      bit [NUM_BANKS-1:0] allowed;
       check(!done[req.bank], $sformatf("bank %0d asked twice in one round", req.bank));
       if (urgent_before && !refreshed_before && !restart_before) begin
         held++;
         check(int'(req.bank) == bank_before, $sformatf(
               "urgent bank moved from %0d to %0d", bank_before, req.bank));
-      end else if (quiet != '0) begin
-        check(quiet[req.bank], $sformatf("bank %0d has hits, quiet banks %h", req.bank, quiet));
+      end else begin
+        allowed = target_class(hit_before, busy_before, model_urgent(debt));
+        check(allowed[req.bank], $sformatf(
+              "target bank %0d, allowed %h (hits %h, busy %h, done %h, urgent %0b)", req.bank,
+              allowed, hit_before, busy_before, done, model_urgent(debt)));
         if ((~done & hit_before) != '0 && (~done & hit_before) < (bank_mask_t'(1) << req.bank))
           steered++;
+        if ((~done & busy_before) != '0 && (~done & busy_before) < (bank_mask_t'(1) << req.bank))
+          busy_passed++;
+        if (model_urgent(debt) && busy_before[req.bank]) busy_forced++;
       end
     end
 
@@ -197,8 +243,10 @@ module tb_refresh;
     if (req.valid && !(row_issue.cmd == ROW_REFAB ||
                        (row_issue.cmd == ROW_REFPB && row_issue.bank == req.bank))) begin
       if (lazy) begin
-        issue = (urgent != '0) && (urgent_wait >= urgent_delay);
-        urgent_wait = (urgent != '0 && !issue) ? urgent_wait + 1 : 0;
+        bit waiting;
+        waiting = at_limit ? limit : (urgent != '0);
+        issue = waiting && (urgent_wait >= urgent_delay);
+        urgent_wait = (waiting && !issue) ? urgent_wait + 1 : 0;
       end else begin
         issue = ($urandom_range(99) < issue_rate) || (urgent != '0);
       end
@@ -208,11 +256,36 @@ module tb_refresh;
       row_search.bank = req.bank;
       refreshes++;
       if (debt <= 0) pulled_in++;
+    end else if (!limit && owed != '0 && $urandom_range(99) < rfm_rate) begin
+      // RFM to an owed bank that is not Refreshing, as the scheduler sends it
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (owed[b] && busy_left[b] == 0 && !(row_issue.cmd == ROW_RFM && row_issue.bank == b)) begin
+          row_search.cmd  = ROW_RFM;
+          row_search.bank = bank_t'(b);
+          rfms++;
+          break;
+        end
+      end
     end
     idle = $urandom_range(99) < idle_rate;
     if ($urandom_range(15) == 0) begin
       for (int b = 0; b < NUM_BANKS; b++) bank_hit[b] = $urandom_range(99) < hit_density;
     end
+    if ($urandom_range(31) == 0) begin
+      for (int b = 0; b < NUM_BANKS; b++) owed[b] = $urandom_range(99) < owed_density;
+    end
+
+    // Busy banks as the bank timing and the tracker report them in this cycle
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (busy_left[b] > 0) busy_left[b]--;
+      bank_refreshing[b] = busy_left[b] > 0;
+    end
+    busy_now = bank_refreshing | owed;
+    if (row_issue.cmd inside {ROW_REFPB, ROW_RFM}) begin
+      busy_now[row_issue.bank] = 1;
+      busy_left[row_issue.bank] = ((row_issue.cmd == ROW_RFM) ? rfm_cycles : refpb_cycles) + 1;
+    end
+    if (row_issue.cmd == ROW_RFM) owed[row_issue.bank] = 0;
 
     // model update at the end of the cycle
     urgent_before = model_urgent(debt);
@@ -238,6 +311,7 @@ module tb_refresh;
     end
     idle_before = idle;
     hit_before  = bank_hit;
+    busy_before = busy_now;
   endtask
 
   task automatic reset_dut();
@@ -258,6 +332,10 @@ module tb_refresh;
     refreshed_before = 0;
     valid_before = 0;
     bank_before = 0;
+    busy_before = '0;
+    bank_refreshing = '0;
+    owed = '0;
+    foreach (busy_left[b]) busy_left[b] = 0;
   endtask
 
   // Restart pulse as at the end of initialization
@@ -279,6 +357,7 @@ module tb_refresh;
     bank_before = int'(req.bank);
     idle_before = idle;
     hit_before = bank_hit;
+    busy_before = bank_refreshing | owed;
   endtask
 
   task automatic phase(input int cycles);
@@ -302,6 +381,10 @@ module tb_refresh;
     postponed = 0;
     masked = 0;
     resteered = 0;
+    busy_passed = 0;
+    busy_forced = 0;
+    limit_cycles = 0;
+    rfms = 0;
     cfg = '0;
     cfg.timing = TIMING_DEFAULT;
     cfg.ref_postpone_limit = REF_POSTPONE_DEFAULT;
@@ -309,6 +392,10 @@ module tb_refresh;
     urgent_wait = 0;
     idle = 0;
     bank_hit = '0;
+    rfm_rate = 0;
+    rfm_cycles = 58;
+    refpb_cycles = 58;
+    owed_density = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -317,6 +404,7 @@ module tb_refresh;
     stop_rate = 0;
     issue_rate = 50;
     lazy = 0;
+    at_limit = 0;
     idle_rate = 50;
     hit_density = 30;
     urgent_delay = 4;
@@ -343,6 +431,27 @@ module tb_refresh;
     start_refresh();
     phase(3000);
 
+    // RFMs beside a lazy scheduler at a postponement limit of 2, so that the debt reaches the limit
+    // and urgent targets are chosen while banks of the round are held by RFMs
+    reset_dut();
+    cfg.timing.refi = 16'd2048;
+    cfg.ref_postpone_limit = 5'd2;
+    cfg.ref_pullin_limit = 5'd0;
+    lazy = 1;
+    at_limit = 1;
+    urgent_delay = 12;
+    idle_rate = 0;
+    hit_density = 40;
+    rfm_rate = 30;
+    rfm_cycles = 114;
+    refpb_cycles = 58;
+    owed_density = 50;
+    restart_enable = 0;
+    start_refresh();
+    phase(20000);
+    at_limit = 0;
+    restart_enable = 1;
+
     // Random settings in both modes, with stops and restarts in between
     for (int r = 0; r < 16; r++) begin
       reset_dut();
@@ -356,6 +465,10 @@ module tb_refresh;
       hit_density = $urandom_range(0, 100);
       stop_rate = ($urandom_range(3) == 0) ? 20 : 0;
       urgent_delay = $urandom_range(0, 3);
+      rfm_rate = $urandom_range(0, 30);
+      rfm_cycles = $urandom_range(1, 256);
+      refpb_cycles = $urandom_range(1, 256);
+      owed_density = $urandom_range(0, 60);
       start_refresh();
       phase(cfg.ref_all_bank ? 30000 : 8000);
     end
@@ -368,9 +481,14 @@ module tb_refresh;
     check(restarts > 0, "no restart in mid-run");
     check(masked > 0, "no request masked by an issued refresh");
     check(resteered > 0, "no request withheld after its bank moved");
+    check(rfms > 0, "no RFM sent");
+    check(busy_passed > 0, "no target chosen past a busy bank");
+    check(limit_cycles > 0, "debt never at the limit");
     $display("refreshes %0d, pulled in %0d, urgent cycles %0d, steered %0d, restarts %0d, postponed %0d",
              refreshes, pulled_in, urgent_seen, steered, restarts, postponed);
     $display("masked %0d, withheld after a move %0d", masked, resteered);
+    $display("RFMs %0d, targets past a busy bank %0d, busy urgent targets %0d, cycles at the limit %0d",
+             rfms, busy_passed, busy_forced, limit_cycles);
     $display("refresh: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "refresh failed");
     $finish;
