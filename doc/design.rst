@@ -823,8 +823,23 @@ tRRD_L and tFAW correction of that search. The unit also raises the ``rfm`` even
 decoded copy and with the same timing as ``act``.
 
 ``sbm_bank_timing`` treats RFM as REFPB: it needs a closed bank, tRC after the bank's last ACT and
-the activate spacing, and it loads the bank's refresh and precharge timer with tRFM. ``sbm_refresh``
-is unchanged, because an RFM is not a refresh of the round and does not move the debt.
+the activate spacing, and it loads the bank's refresh and precharge timer with tRFM. It also
+registers ``timing_refreshing``, the banks whose timer still runs from a REFPB or RFM.
+
+An RFM is not a refresh of the round and does not move the debt, but it can hold a bank that the
+round still owes. ``sbm_refresh`` handles this in two ways:
+
+- The target choice treats a bank as busy when ``timing_refreshing`` or ``rh_owed`` holds it, or
+  when the issue register carries a REFPB or RFM to it. ``choose_mask`` takes the lowest bank of the
+  first non-empty group: not busy and without hits, then not busy (urgent) or without hits (due),
+  then the other of the two, then any bank of the round. ``urgent_d`` selects the order, and the
+  result is registered as before, so nothing new reaches the search.
+- ``refresh_limit`` is a flop set while the debt is at POSTPONE_LIMIT. The scheduler chooses no RFM
+  while it is set, and still chooses the PRE of the requested bank.
+
+With the protection off, ``rh_owed`` and the RFM terms are zero and only the REFPB timers remain,
+which keep a new round from starting on the bank that ended the last one while another bank is
+free.
 
 Page policy
 ~~~~~~~~~~~

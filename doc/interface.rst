@@ -1198,6 +1198,19 @@ and PRE and the refresh follow as soon as tRTP, tWR and tRP allow. While both qu
 pseudo-channel are empty, refresh is pulled in ahead of time until the debt reaches
 -REFRESH.PULLIN_LIMIT. A refresh of a bank clears that bank's hits.
 
+In per-bank mode the target is a bank still owed in the round. We call a bank busy while it is
+Refreshing after a REFPB or RFM, or owes a mitigation (see Row-hammer protection). The target is
+taken from the first of these groups that holds a bank of the round:
+
+1. banks that are not busy and have no queued hits,
+2. for an urgent refresh, banks that are not busy, and below the urgent level, banks without queued
+   hits,
+3. the other group of step 2,
+4. every bank of the round.
+
+A due refresh thus waits for a busy bank rather than close a bank with hits, and an urgent refresh
+does the reverse. An urgent target stays the target until its REFPB issues.
+
 The controller places a refresh of a bank no earlier than tRC after that bank's last ACT, as it
 would an ACT. This is stricter than the DRAM rules above and can only be seen when tRC exceeds
 tRAS + tRP, so the DRAM model does not check it.
@@ -1215,6 +1228,23 @@ before the debt passes the limit when POSTPONE_LIMIT is 1, and two intervals oth
 bound is therefore only specified, and only tested, when tRFM + tFAW + 16 CK fits in that time (I or
 2 x I, I = tREFI/16 in per-bank mode and tREFI in all-bank mode). The default set needs 270 CK
 and has 702 CK.
+
+No RFM is chosen while the debt is at POSTPONE_LIMIT, nor in all-bank mode while a REFAB is urgent.
+The bound then holds for every timing set that meets the condition, for these reasons:
+
+- A refresh that issues after the debt reached the limit leaves the debt at the urgent level. The
+  next target is urgent at once and has one interval less than the first.
+- Once chosen, an urgent target gets no RFM before its refresh, because the refresh goes first in a
+  cycle where both could issue.
+- An RFM that still holds the next target was therefore chosen before the debt last rose to the
+  urgent level or to the limit, two intervals before the refresh is due (one interval when
+  POSTPONE_LIMIT is 1). The refresh waits at most tRFM + tFAW + 16 CK from that point, which the
+  condition covers.
+- The other waits of an urgent refresh (the close of its bank, tRP, tRC, tRRD and tFAW) are the same
+  as with the protection off, where they must fit in one interval for the bound to hold at all.
+
+In the default set an urgent refresh never waits a whole interval (section Read latency bound), so
+the debt never reaches the limit there and no RFM is held.
 
 Initialization
 --------------
@@ -1566,11 +1596,17 @@ a bank whose refresh is urgent, in every policy mode:
   allow. The bank is then Refreshing for tRFM.
 
 The PRE and the RFM are mitigation work in the row priority of section Scheduling, below urgent
-refresh work and above everything else. The first search that sees the owed mitigation is four
-cycles after the search that chose the ACT. An RFM is sent with the bank and the row of its
-mitigation on the row slot of its pseudo-channel, and is counted in CNT_RFM. It is not a refresh
-of the refresh schedule, so it changes no refresh debt. RFM is always per bank, in all-bank refresh
-mode too.
+refresh work and above everything else. Two states of the refresh schedule hold mitigation work
+back (see Refresh):
+
+- While the refresh debt of the pseudo-channel is at POSTPONE_LIMIT, no RFM is chosen. The PRE of
+  the bank still goes ahead.
+- In all-bank mode, while the REFAB is urgent, neither the PRE nor the RFM is chosen.
+
+The first search that sees the owed mitigation is four cycles after the search that chose the ACT.
+An RFM is sent with the bank and the row of its mitigation on the row slot of its pseudo-channel,
+and is counted in CNT_RFM. It is not a refresh of the refresh schedule, so it changes no refresh
+debt. RFM is always per bank, in all-bank refresh mode too.
 
 When several banks owe a mitigation, their RFMs are sent one at a time. Whenever no RFM is
 requested, the lowest owed bank is taken, and it stays requested until its RFM is chosen. The order
@@ -1662,9 +1698,11 @@ Mitigation owed, urgent refresh of the same      Both are sent. In a cycle where
 bank                                             first, so PRE (if open), REFPB, and the RFM once the bank is Idle
                                                  again after tRFCpb. The refresh does not stand in for the RFM
 Mitigation owed, urgent refresh of another bank  The refresh work goes first in any cycle where both can issue. The
-                                                 RFM also waits for tRRD_S, tRRD_L and tFAW after the REFPB
-Mitigation owed, refresh of the bank due but     RFM first. The REFPB follows once the bank is Idle after tRFM
-not urgent
+                                                 RFM also waits for tRRD_S, tRRD_L and tFAW after the REFPB, and
+                                                 while the refresh debt is at POSTPONE_LIMIT
+Mitigation owed, refresh of the bank due but     The refresh takes a bank of the round that is not busy and has no
+not urgent                                       queued hits, if there is one. Otherwise the RFM goes first and the
+                                                 REFPB follows once the bank is Idle after tRFM
 Mitigation owed on a held bank                   The hold runs out at once and the PRE of the mitigation closes the
                                                  bank. That PRE is not counted in CNT_HOLD_PRE
 Mitigation owed on a bypass-limited bank         The mitigation is served as usual and the bank stays
@@ -2372,6 +2410,14 @@ Steps 2 to 4 take 264,950 CK, which is 66,238 cycles. With 40 cycles before the 
 power-down exit and 48 after the pick, the bound with the protection on is 66,330 cycles
 (184.3 us). Step 5 still holds, because a bank given an RFM takes nothing in the next pick and
 tRFM keeps it busy far longer.
+
+An RFM is also held back while the refresh debt is at POSTPONE_LIMIT (section Refresh). The debt
+reaches the limit only when an urgent refresh waits longer than one interval I, and an urgent
+refresh waits at most H = max(S, tRFCpb, tRFM) + tFAW + 16 CK, with S from step 1. Under the
+default timing set H is 230 + 24 + 16 = 270 CK against I = 351 CK, so no RFM is held and the figures
+of this section are unchanged. For a timing set with H > I the debt stays at the limit for at most
+H - I CK of every interval, and the total of steps 2 to 4 gains (W/I + 1) x (H - I) CK, with W that
+total and W/I rounded up.
 
 With ECC on as well, the 144 reads and 19 write batches of section With ECC on give 65,952 and
 279,262 CK. With the 16 owed mitigations (5,584 CK) and 74 refreshes (52,392 CK, W = 403,190 CK,
