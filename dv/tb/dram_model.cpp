@@ -957,6 +957,7 @@ int64_t DramModel::refresh_interval() const {
 void DramModel::start_schedule(int64_t t0) {
   for (auto& channel : channel_) {
     channel.schedule_running = true;
+    channel.t0 = t0;
     channel.next_boundary = t0 + refresh_interval();
     channel.intervals = 0;
     channel.refreshes = 0;

@@ -122,6 +122,9 @@ class DramModel {
   bool init_table_done() const { return init_entry_ >= kInitEntries; }
   bool refresh_running(int pc) const { return channel_[pc].schedule_running; }
   int64_t refresh_debt(int pc) const { return channel_[pc].intervals - channel_[pc].refreshes; }
+  int64_t refresh_start(int pc) const { return channel_[pc].t0; }   // T0 of the running schedule
+  int64_t refreshes_counted(int pc) const { return channel_[pc].refreshes; }
+  uint16_t refresh_round(int pc) const { return channel_[pc].round; }   // banks refreshed in the round
   int64_t max_refresh_debt() const { return max_debt_; }
   int64_t min_refresh_debt() const { return min_debt_; }
 
@@ -180,6 +183,7 @@ class DramModel {
     std::map<int64_t, int> bus;    // CK -> data owner, for overlap checks
     // Refresh schedule
     bool schedule_running = false;
+    int64_t t0 = 0;
     int64_t next_boundary = 0;
     int64_t intervals = 0;
     int64_t refreshes = 0;

@@ -2,6 +2,7 @@
 #include <set>
 #include <string>
 
+#include "timing_draw.h"
 #include "traffic.h"
 
 namespace sbm {
@@ -777,4 +778,18 @@ class TimingLockWindow : public TimingSetTest {
 SBM_REGISTER_TEST("timing_lock_window", TimingLockWindow);
 
 }  // namespace
+
+// DRAWS FOR OTHER TESTS
+
+Timing draw_timing_set(uint64_t seed, int delay_class, bool all_bank) {
+  TimingDraw draw(seed);
+  return draw.draw(WlClass(delay_class), all_bank);
+}
+
+std::string timing_set_fault(const Timing& timing) { return timing_legal(timing); }
+
+std::string timing_set_text(const Timing& timing) { return timing_text(timing); }
+
+InitTable init_table_for_set(const Timing& timing) { return init_table_for(timing); }
+
 }  // namespace sbm
