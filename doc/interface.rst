@@ -1240,8 +1240,9 @@ The bound then holds for every timing set that meets the condition, for these re
   urgent level or to the limit, two intervals before the refresh is due (one interval when
   POSTPONE_LIMIT is 1). The refresh waits at most tRFM + tFAW + 16 CK from that point, which the
   condition covers.
-- The other waits of an urgent refresh (the close of its bank, tRP, tRC, tRRD and tFAW) are the same
-  as with the protection off, where they must fit in one interval for the bound to hold at all.
+- The other waits of an urgent refresh are the same as with the protection off, where they must fit
+  in one interval for the bound to hold at all. They are the close of its bank (tRAS after its ACT,
+  and tRTP or tWR after a column that issues before the PRE), tRP, tRC, tRRD and tFAW.
 
 In the default set an urgent refresh never waits a whole interval (section Read latency bound), so
 the debt never reaches the limit there and no RFM is held.
