@@ -1304,6 +1304,19 @@ SRE and the restart after SRX. The refresh fields are meant to be written before
 while SR_ACTIVE is set. A write at any other time is accepted, but its effect on the schedule is not
 specified and no test does it.
 
+The debt bound needs room for an urgent refresh within one interval, with the protection on or
+off. From the cycle in which it turns urgent, the refresh waits for an ACT to its bank chosen just
+before, for the one column to that bank that may still issue (with auto-precharge), for the close,
+and for the activate limits that REFPB and REFAB count in. With one tCCD_L before that column this
+takes at most::
+
+   H0 = max(tRC, tRAS + tRP, tRCD + tCCD_L + max(tRTP, WL + 2 + tWR) + tRP)
+   + max(tRRD_S, tRRD_L) + tFAW + 16 CK.
+
+The debt bound is only specified for timing sets with H0 at most I. Sets with a larger H0 are
+unsupported, for example tREFI 1024 (I = 64 CK) with tFAW 255 and tRRD_L 254. The
+default set has H0 = 124 CK against I = 351 CK.
+
 With RH_CTRL.EN set, an RFM chosen just before a refresh turns urgent can keep the target bank
 Refreshing for tRFM, and the refresh then also waits for tFAW. An urgent refresh has one interval
 before the debt passes the limit when POSTPONE_LIMIT is 1, and two intervals otherwise. The debt
