@@ -873,9 +873,10 @@ free.
 Page policy
 ~~~~~~~~~~~
 
-``sbm_page_policy`` is unchanged. ``sbm_pc`` drives its ``refresh_urgent`` input with
-``refresh_urgent | rh_owed``, so an owed bank gets no new hits, its next column carries
-auto-precharge, its hold runs out and its waiting requests are blocked as for an urgent refresh.
+The page policy has no input of its own for mitigations. ``sbm_pc`` drives its
+``refresh_urgent`` input with ``refresh_urgent | rh_owed``, so an owed bank gets no new hits, its
+next column carries auto-precharge, its hold runs out and its waiting requests are blocked as for
+an urgent refresh.
 CNT_DISABLE leaves these banks out as it does refresh-urgent ones. The hold PRE event is raised
 only when the row pick chooses a hold PRE, so the PRE of a mitigation is not counted as one.
 

@@ -178,6 +178,13 @@ class RefreshDebtTest : public CheckedTest {
   }
   static int64_t need(const Timing& timing, unsigned rfm) { return int64_t(rfm) + timing.faw + 16; }
 
+  // H0 of the specification, the wait of an urgent refresh that must fit in one interval
+  static int64_t urgent_wait(const Timing& t) {
+    int64_t column_to_close = std::max<int64_t>(t.rtp, int64_t(t.wl) + 2 + t.wr);
+    int64_t close = std::max<int64_t>({t.rc, int64_t(t.ras) + t.rp, int64_t(t.rcd) + t.ccd_l + column_to_close + t.rp});
+    return close + std::max(t.rrd_s, t.rrd_l) + t.faw + 16;
+  }
+
   void start_case(Harness& h, uint32_t page_mode) {
     h.note("tREFI %u (interval %lld CK), tFAW %u, tRFM %u: %lld CK needed of %lld; POSTPONE_LIMIT %u, PULLIN_LIMIT %u, "
            "%s refresh, T %u, W %u, %s mode",
@@ -246,8 +253,8 @@ SBM_REGISTER_TEST("rh_refresh_debt_rfm", RhRefreshDebtRfm);
 // pull-in limit of 0 to 4, T 2 to 4, a window of 32,768 CK or up to 7 tREFI longer, and the page
 // mode. tRFM is the largest value
 // that the condition of the specification allows on half the seeds, and smaller otherwise. Where
-// the drawn interval leaves less than 64 CK of tRFM, tREFI is raised to the first multiple of 16
-// that does. Four ports send reads and one write in five to rows r to r + 2 in random banks of both
+// the drawn interval leaves less than 64 CK of tRFM, or is shorter than the wait H0 of an urgent
+// refresh, tREFI is raised to the first multiple of 16 that is neither. Four ports send reads and one write in five to rows r to r + 2 in random banks of both
 // pseudo-channels for three per-bank rounds or eight all-bank intervals, at least 15,000 cycles and
 // at most 60,000.
 class RhRefreshDebtSweep : public RefreshDebtTest {
@@ -270,7 +277,9 @@ class RhRefreshDebtSweep : public RefreshDebtTest {
 
     unsigned periods = refresh_.postpone_limit > 1 ? 2 : 1;
     int64_t lowest = int64_t(set.faw) + 16 + kLeastRfm;
-    while (room(set, refresh_) < lowest) set.refi += refresh_.all_bank ? 1 : 16;
+    while (room(set, refresh_) < lowest || interval(set, refresh_.all_bank) < urgent_wait(set)) {
+      set.refi += refresh_.all_bank ? 1 : 16;
+    }
     std::string fault = timing_set_fault(set);
     if (!fault.empty()) {
       h.error("timing set outside the specification: %s", fault.c_str());
