@@ -277,8 +277,8 @@ module sbm_write_queue
   assign wq_complete = cam_done;
 
   // NO-COLUMN FLAGS
-  // A write with no strobes or a scrub is flagged until it turns ready for a column. Only a scrub
-  // whose old data show a CE ever does, so the flag equals the CAM's done bit.
+  // A write with no strobes or a scrub is flagged from its insert until it turns ready for a
+  // column, which only a scrub whose old data show a CE does.
   for (genvar i = 0; i < DEPTH; i++) begin : g_no_column
     assign wq_no_column[i] = cam_view[i].valid && cam_aux[i][AUX_NO_COLUMN] && !cam_view[i].ready;
   end
