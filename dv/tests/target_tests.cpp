@@ -37,6 +37,19 @@ class TargetTest : public CheckedTest {
     if (!first_) first_ = cycle;
   }
 
+  // The cycle that holds T0 of the refresh schedule, from the DRAM model
+  static int64_t refresh_start_cycle(Harness& h) { return h.dram().refresh_start(0) / kNumPhases; }
+
+  // +start_k=K holds the sources back so that the first handshake falls K cycles after the cycle
+  // that holds T0. The first burst is handshaked in the cycle in which its source is set.
+  void start_at(Harness& h) {
+    if (!h.has_plusarg("start_k")) return;
+    int64_t start = refresh_start_cycle(h) + std::stoll(h.plusarg("start_k"));
+    while (int64_t(h.cycle()) < start) cycles(h, 1);
+  }
+
+  int64_t start_k_ = 0;
+
   // A map given as +map_sel=W0,...,W6 (MAP_SEL words in hex), +map_hash=H0,...,H3 (MAP_HASH in
   // hex) and +map_ctrl=V replaces the default one before init. The workloads stay as they are.
   virtual void prepare(Harness& h) {
@@ -65,8 +78,16 @@ class TargetTest : public CheckedTest {
     latency_.set_enabled(true);
     h.apb_write_ok(reg::kPolicy, reg::policy(mode, bypass_limit));
     first_ = 0;
+    start_at(h);
     for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, source(p));
     while (!first_ && h.cycle() < 1000000) cycles(h, 1);
+    start_k_ = int64_t(first_) - refresh_start_cycle(h);
+    h.note("traffic starts %lld cycles after the cycle that holds T0 (first handshake in cycle %llu)",
+           (long long)start_k_, (unsigned long long)first_);
+    if (h.has_plusarg("start_k")) {
+      expect(h, start_k_ == std::stoll(h.plusarg("start_k")), "traffic started at k = %lld, +start_k asked for %s",
+             (long long)start_k_, h.plusarg("start_k").c_str());
+    }
     while (h.cycle() < first_ + kWarmUp) cycles(h, 1);
 
     Window window;
