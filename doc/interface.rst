@@ -1253,8 +1253,8 @@ Refresh is scheduled per pseudo-channel. REFRESH.ALL_BANK selects the mode.
 
 - Per-bank mode (default). The pseudo-channel owes one REFPB every I = tREFI/16 CK. REFPBs come
   in rounds of 16, in which every bank is refreshed exactly once, in any order. The controller steers
-  to banks with no queued hits. A new round starts at every T0 (below), and refreshes issued before
-  it do not count toward it.
+  to banks with no queued hits, and first to banks that no request wants. A new round starts at
+  every T0 (below), and refreshes issued before it do not count toward it.
 - All-bank mode. The pseudo-channel owes one REFAB every tREFI CK. Both pseudo-channels refresh in
   the same cycle (PC0 at phase 0 and PC1 at phase 2), so one pseudo-channel does not stall ports that
   the other could serve.
@@ -1281,14 +1281,21 @@ pseudo-channel are empty, refresh is pulled in ahead of time until the debt reac
 -REFRESH.PULLIN_LIMIT. A refresh of a bank clears that bank's hits.
 
 In per-bank mode the target is a bank still owed in the round. We call a bank busy while it is
-Refreshing after a REFPB or RFM, or owes a mitigation (see Row-hammer protection). The target is
-taken from the first of these groups that holds a bank of the round:
+Refreshing after a REFPB or RFM, or owes a mitigation (see Row-hammer protection). A request wants
+bank b while it is queued for b and still needs its column there (a forwarded read or a write that
+may complete without a DRAM access does not), or while it is a pending beat to b (see Page policy),
+whatever its row. The target is taken from the first of these groups that holds a bank of the
+round:
 
-1. banks that are not busy and have no queued hits,
-2. for an urgent refresh, banks that are not busy, and below the urgent level, banks without queued
+1. banks that are not busy, have no queued hits and are wanted by no request,
+2. banks that are not busy and have no queued hits,
+3. for an urgent refresh, banks that are not busy, and below the urgent level, banks without queued
    hits,
-3. the other group of step 2,
-4. every bank of the round.
+4. the other group of step 3,
+5. every bank of the round.
+
+Group 1 keeps a refresh off a bank that a queued miss or a beat on its way to the queue is about to
+open, where the REFPB would hold the request for tRFCpb.
 
 A due refresh thus waits for a busy bank rather than close a bank with hits, and an urgent refresh
 does the reverse. An urgent target stays the target until its REFPB issues.

@@ -25,6 +25,7 @@ module sbm_page_policy
     output bank_mask_t policy_pre_want,
     output bank_mask_t policy_hold_close,  // held banks whose hold ran out, to close by PRE
     output bank_mask_t policy_bank_hit,
+    output bank_mask_t policy_bank_wanted,  // banks with any queued request or pending beat
     output logic policy_bypass_event,
     output logic policy_disable_event
 );
@@ -446,6 +447,40 @@ module sbm_page_policy
   end
 
   assign policy_bank_hit = rd_hit_q | wr_hit_q;
+
+  // WANTED BANKS
+  // Refresh passes over these banks before the others. A bank that a queued miss or a pending
+  // beat is about to open would otherwise sit in tRFCpb while its requests wait.
+  bank_mask_t wanted_d;
+  bank_mask_t wanted_q;
+
+  always_comb begin
+    wanted_d = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (rq_in_bank[b][i] && rq_view[i].valid && !rq_view[i].issued && !rq_view[i].fwd) begin
+          wanted_d[b] = 1'b1;
+        end
+        if (wq_in_bank[b][i] && wq_view[i].valid && !wq_view[i].issued && !wq_no_column[i]) begin
+          wanted_d[b] = 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < PEND_TAGS; k++) begin
+      if (rd_pend_tag[k].valid) wanted_d[rd_pend_tag[k].bank] = 1'b1;
+      if (wr_pend_tag[k].valid) wanted_d[wr_pend_tag[k].bank] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wanted_q <= '0;
+    end else begin
+      wanted_q <= wanted_d;
+    end
+  end
+
+  assign policy_bank_wanted = wanted_q;
 
   // PENDING MATCH
   // Each tag is compared with the open row of its bank. The tags leave the ports from flops and

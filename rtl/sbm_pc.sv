@@ -79,6 +79,7 @@ module sbm_pc
   bank_mask_t                                          policy_pre_want;
   bank_mask_t                                          policy_hold_close;
   bank_mask_t                                          policy_bank_hit;
+  bank_mask_t                                          policy_bank_wanted;
   logic                                                policy_bypass_event;
   logic                                                policy_disable_event;
   col_issue_t  [   COL_SLOTS-1:0]                      sched_col_issue;
@@ -194,6 +195,7 @@ module sbm_pc
       .policy_pre_want     (policy_pre_want),
       .policy_hold_close   (policy_hold_close),
       .policy_bank_hit     (policy_bank_hit),
+      .policy_bank_wanted  (policy_bank_wanted),
       .policy_bypass_event (policy_bypass_event),
       .policy_disable_event(policy_disable_event)
   );
@@ -215,19 +217,20 @@ module sbm_pc
   );
 
   sbm_refresh u_refresh (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .pwr_pc_ctrl      (pwr_pc_ctrl),
-      .sched_row_issue  (sched_row_issue),
-      .policy_bank_hit  (policy_bank_hit),
-      .sched_idle       (sched_idle),
-      .timing_refreshing(timing_refreshing),
-      .rh_owed          (rh_owed),
-      .refresh_req      (refresh_req),
-      .refresh_urgent   (refresh_urgent),
-      .refresh_due      (refresh_due),
-      .refresh_limit    (refresh_limit)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .pwr_pc_ctrl       (pwr_pc_ctrl),
+      .sched_row_issue   (sched_row_issue),
+      .policy_bank_hit   (policy_bank_hit),
+      .policy_bank_wanted(policy_bank_wanted),
+      .sched_idle        (sched_idle),
+      .timing_refreshing (timing_refreshing),
+      .rh_owed           (rh_owed),
+      .refresh_req       (refresh_req),
+      .refresh_urgent    (refresh_urgent),
+      .refresh_due       (refresh_due),
+      .refresh_limit     (refresh_limit)
   );
 
   sbm_rh_tracker u_rh_tracker (

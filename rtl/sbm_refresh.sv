@@ -7,16 +7,17 @@ module sbm_refresh
     /* verilator lint_off UNUSEDSIGNAL */  // refresh fields, stop and restart, command and bank only
     input  cfg_t         cfg,
     input  pwr_pc_ctrl_t pwr_pc_ctrl,
-    input  row_cmd_t     sched_row_issue,    // issued this cycle
+    input  row_cmd_t     sched_row_issue,     // issued this cycle
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bank_mask_t   policy_bank_hit,    // banks with queued hits
-    input  logic         sched_idle,         // no queued request
-    input  bank_mask_t   timing_refreshing,  // after REFPB or RFM
-    input  bank_mask_t   rh_owed,            // mitigation owed, RFM to follow
+    input  bank_mask_t   policy_bank_hit,     // banks with queued hits
+    input  bank_mask_t   policy_bank_wanted,  // banks with any queued request or pending beat
+    input  logic         sched_idle,          // no queued request
+    input  bank_mask_t   timing_refreshing,   // after REFPB or RFM
+    input  bank_mask_t   rh_owed,             // mitigation owed, RFM to follow
     output ref_req_t     refresh_req,
-    output bank_mask_t   refresh_urgent,     // policy-disabled, no new ACT
+    output bank_mask_t   refresh_urgent,      // policy-disabled, no new ACT
     output logic         refresh_due,
-    output logic         refresh_limit       // debt at POSTPONE_LIMIT, no RFM
+    output logic         refresh_limit        // debt at POSTPONE_LIMIT, no RFM
 );
 
   localparam int unsigned DEBT_W = REF_DEBT_W + 1;
@@ -111,7 +112,8 @@ module sbm_refresh
 
   // TARGET BANK
   // Prefer banks of the round that are not busy (Refreshing, owing an RFM or refreshed by the
-  // issue register) and have no queued hits. An urgent refresh passes over busy banks before banks
+  // issue register) and have no queued hits, and among them those that no queued request or pending
+  // beat wants. An urgent refresh passes over busy banks before banks
   // with hits, because an RFM could hold its bank past the limit. An urgent target is held until a
   // refresh issues, so that the bank it disables can drain and close.
   logic       urgent_q;
@@ -130,7 +132,8 @@ module sbm_refresh
   endfunction
 
   function automatic bank_mask_t choose_mask(input bank_mask_t done, input bank_mask_t hit,
-                                             input bank_mask_t busy, input logic urgent);
+                                             input bank_mask_t wanted, input bank_mask_t busy,
+                                             input logic urgent);
     bank_mask_t left;
     bank_mask_t ready;
     bank_mask_t quiet;
@@ -141,6 +144,7 @@ module sbm_refresh
     quiet  = left & ~hit;
     first  = urgent ? ready : quiet;
     second = urgent ? quiet : ready;
+    if ((ready & quiet & ~wanted) != '0) return lowest_bank(ready & quiet & ~wanted);
     if ((ready & quiet) != '0) return lowest_bank(ready & quiet);
     if (first != '0) return lowest_bank(first);
     if (second != '0) return lowest_bank(second);
@@ -160,7 +164,7 @@ module sbm_refresh
     if (urgent_q && !issued && !restart) begin
       target_mask_d = target_mask_q;
     end else begin
-      target_mask_d = choose_mask(done_d, policy_bank_hit, busy_mask, urgent_d);
+      target_mask_d = choose_mask(done_d, policy_bank_hit, policy_bank_wanted, busy_mask, urgent_d);
     end
   end
 

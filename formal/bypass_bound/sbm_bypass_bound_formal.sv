@@ -184,6 +184,7 @@ module sbm_bypass_bound_formal
       .policy_pre_want     (),
       .policy_hold_close   (),
       .policy_bank_hit     (),
+      .policy_bank_wanted  (),
       .policy_bypass_event (),
       .policy_disable_event()
   );

@@ -28,6 +28,7 @@ module sbm_page_policy_chk
     input bank_mask_t                    policy_pre_want,
     input bank_mask_t                    policy_hold_close,
     input bank_mask_t                    policy_bank_hit,
+    input bank_mask_t                    policy_bank_wanted,
     input logic                          policy_bypass_event,
     input logic                          policy_disable_event
     /* verilator lint_on UNUSEDSIGNAL */
@@ -504,6 +505,35 @@ module sbm_page_policy_chk
         ref_rd_hit_q | ref_wr_hit_q
     );
 
+  // Banks wanted by a queued request that still needs the DRAM or by a pending beat
+  bank_mask_t ref_wanted_d;
+  bank_mask_t ref_wanted_q;
+
+  always_comb begin
+    ref_wanted_d = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (rq_view[i].valid && !rq_view[i].issued && !rq_view[i].fwd) begin
+        ref_wanted_d[rq_view[i].bank] = 1'b1;
+      end
+      if (wq_view[i].valid && !wq_view[i].issued && !wq_no_column[i]) begin
+        ref_wanted_d[wq_view[i].bank] = 1'b1;
+      end
+    end
+    for (int k = 0; k < PEND_TAGS; k++) begin
+      if (rd_pend_tag[k].valid) ref_wanted_d[rd_pend_tag[k].bank] = 1'b1;
+      if (wr_pend_tag[k].valid) ref_wanted_d[wr_pend_tag[k].bank] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_wanted_q <= '0;
+    else ref_wanted_q <= ref_wanted_d;
+  end
+
+  a_bank_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) policy_bank_wanted == ref_wanted_q)
+  else $error("page policy: wanted banks %h, reference %h", policy_bank_wanted, ref_wanted_q);
+
   a_hit_updates :
   assert property (@(posedge clk) disable iff (!rst_n) &update_ok)
   else $error("page policy: hit updates %h, reference %h", policy_hit_update, ref_update);
@@ -665,6 +695,7 @@ bind sbm_page_policy sbm_page_policy_chk u_sbm_page_policy_chk (
     .policy_pre_want     (policy_pre_want),
     .policy_hold_close   (policy_hold_close),
     .policy_bank_hit     (policy_bank_hit),
+    .policy_bank_wanted  (policy_bank_wanted),
     .policy_bypass_event (policy_bypass_event),
     .policy_disable_event(policy_disable_event)
 );

@@ -25,6 +25,7 @@ module tb_page_policy;
   bank_mask_t                    pre_want;
   bank_mask_t                    hold_close;
   bank_mask_t                    bank_hit;
+  bank_mask_t                    bank_wanted;
   logic                          bypass_event;
   logic                          disable_event;
 
@@ -52,6 +53,7 @@ module tb_page_policy;
       .policy_pre_want     (pre_want),
       .policy_hold_close   (hold_close),
       .policy_bank_hit     (bank_hit),
+      .policy_bank_wanted  (bank_wanted),
       .policy_bypass_event (bypass_event),
       .policy_disable_event(disable_event)
   );

@@ -9,6 +9,7 @@ module tb_refresh;
   row_cmd_t row_issue;  // issue register, picked in the previous cycle
   row_cmd_t row_search;  // picked this cycle
   bank_mask_t bank_hit;
+  bank_mask_t bank_wanted;
   logic idle;
   bank_mask_t bank_refreshing;
   bank_mask_t owed;
@@ -24,6 +25,7 @@ module tb_refresh;
       .pwr_pc_ctrl    (pwr_pc_ctrl),
       .sched_row_issue(row_issue),
       .policy_bank_hit(bank_hit),
+      .policy_bank_wanted(bank_wanted),
       .sched_idle     (idle),
       .timing_refreshing(bank_refreshing),
       .rh_owed          (owed),
@@ -66,6 +68,7 @@ module tb_refresh;
   bit [NUM_BANKS-1:0] done;
   bit idle_before;
   bit [NUM_BANKS-1:0] hit_before;
+  bit [NUM_BANKS-1:0] wanted_before;
   bit urgent_before;
   int bank_before;
   bit refreshed_before;
@@ -92,22 +95,25 @@ module tb_refresh;
     return debt >= level;
   endfunction
 
-  // A new target comes from the first class that holds a bank of the round. A busy bank is
-  // passed over before a bank with hits when the refresh is urgent, and after it otherwise.
+  // A new target comes from the first class that holds a bank of the round. Among the banks that
+  // are neither busy nor hold hits, those that no request wants come first. A busy bank is passed
+  // over before a bank with hits when the refresh is urgent, and after it otherwise.
   function automatic bit [NUM_BANKS-1:0] target_class(input bit [NUM_BANKS-1:0] hit,
+                                                      input bit [NUM_BANKS-1:0] wanted,
                                                       input bit [NUM_BANKS-1:0] busy,
                                                       input bit urgent_now);
     bit [NUM_BANKS-1:0] left;
     bit [NUM_BANKS-1:0] ready;
     bit [NUM_BANKS-1:0] quiet;
-    bit [NUM_BANKS-1:0] order[4];
+    bit [NUM_BANKS-1:0] order[5];
     left = ~done;
     ready = left & ~busy;
     quiet = left & ~hit;
-    order[0] = ready & quiet;
-    order[1] = urgent_now ? ready : quiet;
-    order[2] = urgent_now ? quiet : ready;
-    order[3] = left;
+    order[0] = ready & quiet & ~wanted;
+    order[1] = ready & quiet;
+    order[2] = urgent_now ? ready : quiet;
+    order[3] = urgent_now ? quiet : ready;
+    order[4] = left;
     foreach (order[k]) if (order[k] != '0) return order[k];
     return '0;
   endfunction
@@ -117,6 +123,7 @@ module tb_refresh;
   int urgent_at_step;
   int pulled_in;
   int steered;
+  int wanted_passed;
   int restarts;
   int refreshes;
   int held;
@@ -134,6 +141,7 @@ module tb_refresh;
   bit at_limit;  // lazy, and wait for the debt limit too
   int idle_rate;
   int hit_density;
+  int wanted_density;
   int stop_rate;
   int urgent_delay;  // cycles a lazy scheduler takes to serve an urgent refresh
   int urgent_wait;
@@ -219,12 +227,15 @@ module tb_refresh;
         check(int'(req.bank) == bank_before, $sformatf(
               "urgent bank moved from %0d to %0d", bank_before, req.bank));
       end else begin
-        allowed = target_class(hit_before, busy_before, model_urgent(debt));
+        allowed = target_class(hit_before, wanted_before, busy_before, model_urgent(debt));
         check(allowed[req.bank], $sformatf(
-              "target bank %0d, allowed %h (hits %h, busy %h, done %h, urgent %0b)", req.bank,
-              allowed, hit_before, busy_before, done, model_urgent(debt)));
+              "target bank %0d, allowed %h (hits %h, wanted %h, busy %h, done %h, urgent %0b)",
+              req.bank, allowed, hit_before, wanted_before, busy_before, done, model_urgent(debt)));
         if ((~done & hit_before) != '0 && (~done & hit_before) < (bank_mask_t'(1) << req.bank))
           steered++;
+        if ((~done & ~hit_before & wanted_before) != '0 && !wanted_before[req.bank] &&
+            (~done & ~hit_before & wanted_before) < (bank_mask_t'(1) << req.bank))
+          wanted_passed++;
         if ((~done & busy_before) != '0 && (~done & busy_before) < (bank_mask_t'(1) << req.bank))
           busy_passed++;
         if (model_urgent(debt) && busy_before[req.bank]) busy_forced++;
@@ -270,6 +281,7 @@ module tb_refresh;
     idle = $urandom_range(99) < idle_rate;
     if ($urandom_range(15) == 0) begin
       for (int b = 0; b < NUM_BANKS; b++) bank_hit[b] = $urandom_range(99) < hit_density;
+      for (int b = 0; b < NUM_BANKS; b++) bank_wanted[b] = $urandom_range(99) < wanted_density;
     end
     if ($urandom_range(31) == 0) begin
       for (int b = 0; b < NUM_BANKS; b++) owed[b] = $urandom_range(99) < owed_density;
@@ -311,6 +323,7 @@ module tb_refresh;
     end
     idle_before = idle;
     hit_before  = bank_hit;
+    wanted_before = bank_wanted;
     busy_before = busy_now;
   endtask
 
@@ -327,6 +340,7 @@ module tb_refresh;
     done = '0;
     idle_before = 0;
     hit_before = '0;
+    wanted_before = '0;
     urgent_before = 0;
     restart_before = 0;
     refreshed_before = 0;
@@ -357,6 +371,7 @@ module tb_refresh;
     bank_before = int'(req.bank);
     idle_before = idle;
     hit_before = bank_hit;
+    wanted_before = bank_wanted;
     busy_before = bank_refreshing | owed;
   endtask
 
@@ -375,6 +390,7 @@ module tb_refresh;
     urgent_at_step = 0;
     pulled_in = 0;
     steered = 0;
+    wanted_passed = 0;
     restarts = 0;
     refreshes = 0;
     held = 0;
@@ -392,6 +408,8 @@ module tb_refresh;
     urgent_wait = 0;
     idle = 0;
     bank_hit = '0;
+    bank_wanted = '0;
+    wanted_density = 30;
     rfm_rate = 0;
     rfm_cycles = 58;
     refpb_cycles = 58;
@@ -463,6 +481,7 @@ module tb_refresh;
       lazy = $urandom_range(2) == 0;
       idle_rate = $urandom_range(0, 100);
       hit_density = $urandom_range(0, 100);
+      wanted_density = $urandom_range(0, 100);
       stop_rate = ($urandom_range(3) == 0) ? 20 : 0;
       urgent_delay = $urandom_range(0, 3);
       rfm_rate = $urandom_range(0, 30);
@@ -476,6 +495,7 @@ module tb_refresh;
     check(urgent_at_step > 0, "urgency never seen one step before the limit");
     check(pulled_in > 0, "no refresh pulled in");
     check(steered > 0, "steering never passed a bank with hits");
+    check(wanted_passed > 0, "steering never passed a wanted bank");
     check(held > 0, "urgent bank never held");
     check(postponed > 0, "no due refresh postponed");
     check(restarts > 0, "no restart in mid-run");
@@ -486,7 +506,8 @@ module tb_refresh;
     check(limit_cycles > 0, "debt never at the limit");
     $display("refreshes %0d, pulled in %0d, urgent cycles %0d, steered %0d, restarts %0d, postponed %0d",
              refreshes, pulled_in, urgent_seen, steered, restarts, postponed);
-    $display("masked %0d, withheld after a move %0d", masked, resteered);
+    $display("masked %0d, withheld after a move %0d, passed a wanted bank %0d", masked, resteered,
+             wanted_passed);
     $display("RFMs %0d, targets past a busy bank %0d, busy urgent targets %0d, cycles at the limit %0d",
              rfms, busy_passed, busy_forced, limit_cycles);
     $display("refresh: %0d checks, %0d errors", checks, errors);
