@@ -5,6 +5,7 @@ namespace {
 
 constexpr uint64_t kWarmUp = 2000;
 constexpr uint64_t kWindow = 20000;
+constexpr uint32_t kBypassLimitReset = 8;
 
 // Shared by the four targets: default registers, D = 0, all ready signals high, and a warm-up
 // counted from the first AR or AW handshake.
@@ -40,15 +41,19 @@ class TargetTest : public CheckedTest {
   // The cycle that holds T0 of the refresh schedule, from the DRAM model
   static int64_t refresh_start_cycle(Harness& h) { return h.dram().refresh_start(0) / kNumPhases; }
 
-  // +start_k=K holds the sources back so that the first handshake falls K cycles after the cycle
-  // that holds T0. The first burst is handshaked in the cycle in which its source is set.
+  // Traffic may start in the cycle after the STATUS read that returned INIT_DONE, which is the
+  // cycle in which init() returns. +start_k=K holds the sources back so that the first handshake
+  // falls K cycles after the cycle that holds T0. The first burst is handshaked in the cycle in
+  // which its source is set.
   void start_at(Harness& h) {
+    earliest_k_ = int64_t(h.cycle()) - refresh_start_cycle(h);
     if (!h.has_plusarg("start_k")) return;
     int64_t start = refresh_start_cycle(h) + std::stoll(h.plusarg("start_k"));
     while (int64_t(h.cycle()) < start) cycles(h, 1);
   }
 
   int64_t start_k_ = 0;
+  int64_t earliest_k_ = 0;
 
   // A map given as +map_sel=W0,...,W6 (MAP_SEL words in hex), +map_hash=H0,...,H3 (MAP_HASH in
   // hex) and +map_ctrl=V replaces the default one before init. The workloads stay as they are.
@@ -70,25 +75,29 @@ class TargetTest : public CheckedTest {
   }
   virtual void window_started(Harness& h) {}
 
-  // Resets for every run after the first, sets the mode, runs warm-up and window
+  // Resets for every run after the first, sets the mode, runs warm-up and window. POLICY is
+  // written before init, and only where it differs from its reset value, so that no register
+  // access falls between INIT_DONE and the start.
   Window measure(Harness& h, uint32_t mode, unsigned bypass_limit, const std::function<Source(int)>& source) {
     if (runs_++ > 0) h.reset();
     traffic_.clear_sources();
+    uint32_t policy = reg::policy(mode, bypass_limit);
+    if (policy != reg::policy(reg::kModeAdaptive, kBypassLimitReset)) h.apb_write_ok(reg::kPolicy, policy);
     prepare(h);
     latency_.set_enabled(true);
-    h.apb_write_ok(reg::kPolicy, reg::policy(mode, bypass_limit));
     first_ = 0;
     start_at(h);
     for (int p = 0; p < kNumPorts; p++) traffic_.set_source(p, source(p));
     while (!first_ && h.cycle() < 1000000) cycles(h, 1);
     start_k_ = int64_t(first_) - refresh_start_cycle(h);
-    h.note("traffic starts %lld cycles after the cycle that holds T0 (first handshake in cycle %llu)",
-           (long long)start_k_, (unsigned long long)first_);
+    h.note("traffic starts %lld cycles after the cycle that holds T0 (first handshake in cycle %llu), earliest "
+           "start k = %lld", (long long)start_k_, (unsigned long long)first_, (long long)earliest_k_);
     if (h.has_plusarg("start_k")) {
       expect(h, start_k_ == std::stoll(h.plusarg("start_k")), "traffic started at k = %lld, +start_k asked for %s",
              (long long)start_k_, h.plusarg("start_k").c_str());
     }
-    while (h.cycle() < first_ + kWarmUp) cycles(h, 1);
+    // Warm-up starts in the cycle after the handshake
+    while (h.cycle() < first_ + 1 + kWarmUp) cycles(h, 1);
 
     Window window;
     uint64_t reads = traffic_.read_beats_done(), writes = traffic_.write_beats_done();
@@ -178,9 +187,9 @@ class PerfStream : public TargetTest {
            (unsigned long long)account_.reopened(), (unsigned long long)account_.reopened_in_pair(),
            (unsigned long long)account_.reopened_across());
     uint64_t hold_precharges = 0;
-    for (int pc = 0; pc < kNumPc; pc++) hold_precharges += uint32_t(h.apb_read(reg::kCntHoldPre + 16 * pc) - hold_pre_[pc]);
-    h.note("PREs from expired holds in the window, CNT_HOLD_PRE of both pseudo-channels: %llu (read just after the "
-           "window, so a few may fall after it)", (unsigned long long)hold_precharges);
+    for (int pc = 0; pc < kNumPc; pc++) hold_precharges += h.apb_read(reg::kCntHoldPre + 16 * pc);
+    h.note("PREs from expired holds since reset, CNT_HOLD_PRE of both pseudo-channels: %llu (warm-up and window, "
+           "read just after the window)", (unsigned long long)hold_precharges);
     h.note("explicit PREs in the window seen on the DFI: %llu before a refresh of their bank, %llu others, %llu of them "
            "at least HOLD (%llu cycles) after the bank's last column, mean gap %.1f cycles",
            (unsigned long long)account_.precharges_refresh(), (unsigned long long)account_.precharges_other(),
@@ -264,10 +273,9 @@ class PerfStream : public TargetTest {
     account_.set_map(map_);
   }
 
-  // The two counter reads take the first cycles of the window, in which the ports keep their queued
-  // bursts but queue no new ones
+  // A register access runs the clock without the sources, so the counters are read only after the
+  // window
   void window_started(Harness& h) override {
-    for (int pc = 0; pc < kNumPc; pc++) hold_pre_[pc] = h.apb_read(reg::kCntHoldPre + 16 * pc);
     account_.restart();
     account_.set_enabled(true);
   }
@@ -276,7 +284,6 @@ class PerfStream : public TargetTest {
 
   IdleAccount account_;
   uint64_t hold_ = kHoldDefault;
-  uint32_t hold_pre_[kNumPc] = {};
   uint64_t return_[6] = {};
   Single miss_;
   Single hit_;
