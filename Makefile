@@ -19,7 +19,7 @@ TB_VFLAGS :=
 include tools/tools.mk
 include $(wildcard dv/tb/tb.mk)
 
-.PHONY: all lint test regress elab model formal mutants coverage synth gate pnr clean
+.PHONY: all lint test regress perf-starts elab model formal mutants coverage synth gate pnr clean
 
 all: lint test elab
 
@@ -61,6 +61,12 @@ test:
 regress:
 	$(UNIT_SIM_CHECK)
 	$(PYTHON) dv/run_tests.py --regress --jobs $(JOBS) --build $(BUILD)/regress --vflags "$(TB_VFLAGS)"
+
+# TARGET 1 OVER START CYCLES
+# perf_stream on seeds 1 to 64 and 88498, each with its first AR handshake in 16 consecutive cycles
+# from the earliest start. About 7.5 CPU hours, so it stays outside CI.
+perf-starts:
+	$(PYTHON) dv/perf_starts.py --jobs $(JOBS) --build $(BUILD)/perf-starts
 
 # ELABORATION
 elab:

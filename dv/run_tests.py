@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import hashlib
+import itertools
 import json
 import os
 import re
@@ -82,10 +83,11 @@ COVERAGE_TOP = [ROOT / "dv/coverage/sbm_coverage_dump.sv", ROOT / "dv/coverage/c
 
 
 class Test:
-    def __init__(self, name, seed, build_key, command, timeout):
+    def __init__(self, name, seed, build_key, command, timeout, plusargs=()):
         self.name = name
         self.timeout = timeout
         self.seed = seed
+        self.plusargs = tuple(plusargs)  # given after the seed in a test list
         self.build_key = build_key
         self.command = command
         self.summary = None  # regex the output must match with zero errors
@@ -93,7 +95,11 @@ class Test:
 
     @property
     def label(self):
-        return f"{self.name} seed {self.seed}"
+        return " ".join([self.name, "seed", self.seed, *self.plusargs])
+
+    @property
+    def log_name(self):
+        return ".".join([self.name.replace("/", "_"), self.seed, *(a.lstrip("+") for a in self.plusargs)])
 
 
 def read_lines(path):
@@ -109,19 +115,22 @@ def read_lines(path):
 
 
 def read_known_issues():
-    """Reasons by test name, or by (name, seed) for a line that names a seed after the test."""
+    """Reasons by test name, or by (name, seed, plus arguments) for a line that names a seed after
+    the test. The plus arguments follow the seed, as in the test lists."""
     known = {}
     for line in read_lines(KNOWN_ISSUES):
-        parts = line.split(None, 2)
+        parts = line.split()
         if len(parts) > 1 and parts[1].isdigit():
-            known[(parts[0], parts[1])] = parts[2] if len(parts) > 2 else "(no reason given)"
+            plusargs = tuple(itertools.takewhile(lambda part: part.startswith("+"), parts[2:]))
+            reason = " ".join(parts[2 + len(plusargs):]) or "(no reason given)"
+            known[(parts[0], parts[1], plusargs)] = reason
         else:
-            known[parts[0]] = line.split(None, 1)[1] if len(parts) > 1 else "(no reason given)"
+            known[parts[0]] = " ".join(parts[1:]) or "(no reason given)"
     return known
 
 
 def known_reason(known, test):
-    return known.get((test.name, test.seed), known.get(test.name))
+    return known.get((test.name, test.seed, test.plusargs), known.get(test.name))
 
 
 def stop_tree(pid):
@@ -256,10 +265,11 @@ def unit_tests(extra_flags, regress=False, verilator=False):
     return tests, builds
 
 
-def top_tests(extra_flags, jobs=2, regress=False):
-    """Tests of the top-level list, and of the regression list with regress; returns (tests,
-    builds)."""
-    entries = read_lines(TEST_LIST) + (read_lines(REGRESS_LIST) if regress else [])
+def top_tests(extra_flags, jobs=2, regress=False, lists=None):
+    """Tests of the top-level list, and of the regression list with regress, or of the given lists;
+    returns (tests, builds). A line is a test name, a seed and any plus arguments for the run."""
+    lists = lists or [TEST_LIST] + ([REGRESS_LIST] if regress else [])
+    entries = [entry for path in lists for entry in read_lines(path)]
     if not entries:
         return [], {}
     key = "top"
@@ -272,17 +282,18 @@ def top_tests(extra_flags, jobs=2, regress=False):
     tests = []
     for entry in entries:
         parts = entry.split()
-        if len(parts) < 2 or not parts[1].isdigit():
-            sys.exit(f"{TEST_LIST.relative_to(ROOT)}: bad line '{entry}' (want 'name seed')")
-        name, seed = parts[0], parts[1]
+        if len(parts) < 2 or not parts[1].isdigit() or not all(p.startswith("+") for p in parts[2:]):
+            sys.exit(f"bad test list line '{entry}' (want 'name seed [+plusarg ...]')")
+        name, seed, plusargs = parts[0], parts[1], parts[2:]
         run = [
             str(binary),
             f"+test={name}",
             f"+seed={seed}",
             "+verilator+rand+reset+2",
             f"+verilator+seed+{seed}",
+            *plusargs,
         ]
-        tests.append(Test(name, seed, key, run, TOP_RUN_TIMEOUT_S))
+        tests.append(Test(name, seed, key, run, TOP_RUN_TIMEOUT_S, plusargs))
     return tests, builds
 
 
@@ -379,6 +390,8 @@ def main():
                         help="build and run the unit testbenches with Verilator")
     parser.add_argument("--seeds", metavar="FIRST-LAST",
                         help="run each selected top-level test on these seeds instead of the list's")
+    parser.add_argument("--tests", metavar="FILE", action="append",
+                        help="take the top-level tests from this list instead of the project's")
     args = parser.parse_args()
     jobs = max(1, args.jobs)
 
@@ -402,19 +415,24 @@ def main():
         data.mkdir(parents=True, exist_ok=True)
         top_flags = extra_flags + COVERAGE_FLAGS + [str(path) for path in COVERAGE_TOP]
     unit, unit_builds = unit_tests(extra_flags, args.regress, args.verilator_units)
-    top, top_builds = top_tests(top_flags, jobs, args.regress)
+    lists = [Path(path).resolve() for path in args.tests or []]
+    top, top_builds = top_tests(top_flags, jobs, args.regress, lists)
     tests = [t for t in unit + top if args.filter in t.name and args.only in ("", t.name)]
     if args.seeds:
         match = re.fullmatch(r"(\d+)-(\d+)", args.seeds)
         if not match:
             sys.exit(f"--seeds: want FIRST-LAST, got '{args.seeds}'")
         first, last = int(match.group(1)), int(match.group(2))
-        picked = {t.name: t for t in tests if t.build_key == "top"}
+        # The plain entry of a test serves as the model, without the plus arguments of another
+        picked = {}
+        for t in tests:
+            if t.build_key == "top" and (t.name not in picked or picked[t.name].plusargs and not t.plusargs):
+                picked[t.name] = t
         tests = [t for t in tests if t.build_key != "top"]
         for name, model in sorted(picked.items()):
             for seed in range(first, last + 1):
                 command = [re.sub(r"(seed[=+])\d+$", rf"\g<1>{seed}", arg) for arg in model.command]
-                tests.append(Test(name, str(seed), "top", command, model.timeout))
+                tests.append(Test(name, str(seed), "top", command, model.timeout, model.plusargs))
     builds = {**unit_builds, **top_builds}
     known = read_known_issues()
 
@@ -432,7 +450,7 @@ def main():
                 old.unlink()
         for test in tests:
             if test.build_key == "top":
-                stem = data / f"{test.name.replace('/', '_')}.{test.seed}"
+                stem = data / test.log_name
                 test.command.append(f"+verilator+coverage+file+{stem}.dat")
                 test.command.append(f"+cover_file={stem}.cover")
 
@@ -477,7 +495,7 @@ def main():
             state.notify_all()
 
     def run(test):
-        log = LOGS / f"{test.name.replace('/', '_')}.{test.seed}.log"
+        log = LOGS / f"{test.log_name}.log"
         start = time.monotonic()
         usage = {"cpu": 0.0}
         if test.build_key in build_failure:

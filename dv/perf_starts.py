@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import statistics
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+SEEDS = list(range(1, 65)) + [88498]
+STARTS = 16
+BUSY_TARGET = 85.0
+COLUMNS_TARGET = 1.7
+
+START = re.compile(r"traffic starts (-?\d+) cycles after the cycle that holds T0")
+BUSY = re.compile(r"target 1, streaming reads: ([\d.]+)% of DFI data phases busy")
+COLUMNS = re.compile(r"pc\d: ([\d.]+) column commands per cycle")
+MISSES = re.compile(r"target 1 missed|column commands per cycle, required at least 1.7")
+
+
+def run(entries, list_path, args):
+    list_path.write_text("".join(f"perf_stream {entry}\n" for entry in entries))
+    command = [sys.executable, str(ROOT / "dv/run_tests.py"), "--tests", str(list_path), "--jobs",
+               str(args.jobs), "--build", str(args.build)]
+    with open(args.build / "perf_starts.runs.log", "a") as output:
+        subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+
+
+def figures(log):
+    """(k, busy, lower column rate, other errors) of one run, or None where a figure is missing."""
+    text = log.read_text(errors="replace") if log.exists() else ""
+    start, busy, columns = START.search(text), BUSY.search(text), COLUMNS.findall(text)
+    if not (start and busy and len(columns) == 2 and re.search(r"^TEST ", text, re.MULTILINE)):
+        return None
+    errors = [line for line in text.splitlines() if line.startswith("ERROR") and not MISSES.search(line)]
+    return int(start.group(1)), float(busy.group(1)), min(map(float, columns)), errors
+
+
+def spread(values, digits):
+    return " ".join(f"{value:7.{digits}f}" for value in (min(values), statistics.median(values), max(values)))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Target 1 over seeds and start cycles.")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--build", type=Path, default=ROOT / "build/perf-starts")
+    parser.add_argument("--report-only", action="store_true", help="read the logs of an earlier sweep")
+    args = parser.parse_args()
+    args.build = args.build.resolve()
+    logs = args.build / "logs"
+    args.build.mkdir(parents=True, exist_ok=True)
+
+    # The default start of every seed gives the earliest k, and the other 15 starts follow it
+    if not args.report_only:
+        run([str(seed) for seed in SEEDS], args.build / "starts_default.txt", args)
+    default = {seed: figures(logs / f"perf_stream.{seed}.log") for seed in SEEDS}
+    earliest = {result[0] for result in default.values() if result}
+    if len(earliest) != 1:
+        sys.exit(f"default runs give no single earliest k: {sorted(earliest)}")
+    first_k = earliest.pop()
+    later = range(first_k + 1, first_k + STARTS)
+    if not args.report_only:
+        run([f"{seed} +start_k={k}" for seed in SEEDS for k in later], args.build / "starts_later.txt", args)
+
+    # TABLE
+    print(f"perf_stream, first AR handshake at k = {first_k} (default start) to {first_k + STARTS - 1}")
+    print("seed   busy % low/median/high    columns low/median/high  <85%  <1.7  default k, busy, columns")
+    runs, broken = [], []
+    for seed in SEEDS:
+        results = [default[seed]] + [figures(logs / f"perf_stream.{seed}.start_k={k}.log") for k in later]
+        for k, result in zip(range(first_k, first_k + STARTS), results):
+            if result is None or result[3] or result[0] != k:
+                broken.append(f"seed {seed} k {k}")
+        good = [result for result in results if result]
+        if not good:
+            continue
+        busy = [result[1] for result in good]
+        columns = [result[2] for result in good]
+        runs += list(zip(busy, columns))
+        base = default[seed]
+        print(f"{seed:<6} {spread(busy, 2)}  {spread(columns, 3)}  {sum(b < BUSY_TARGET for b in busy):4d}  "
+              f"{sum(c < COLUMNS_TARGET for c in columns):4d}  "
+              + (f"{base[0]}, {base[1]:.2f}%, {base[2]:.3f}" if base else "no result"))
+    busy = [pair[0] for pair in runs]
+    columns = [pair[1] for pair in runs]
+    print(f"all    {spread(busy, 2)}  {spread(columns, 3)}  {sum(b < BUSY_TARGET for b in busy):4d}  "
+          f"{sum(c < COLUMNS_TARGET for c in columns):4d}  over {len(runs)} runs")
+    for case in broken:
+        print(f"no figures, wrong start or another error: {case}, log in {logs}")
+    missed = sum(b < BUSY_TARGET for b in busy) + sum(c < COLUMNS_TARGET for c in columns)
+    return 1 if broken or missed or len(runs) != len(SEEDS) * STARTS else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
