@@ -20,8 +20,8 @@ MISSES = re.compile(r"target 1 missed|column commands per cycle, required at lea
 
 def run(entries, list_path, args):
     list_path.write_text("".join(f"perf_stream {entry}\n" for entry in entries))
-    command = [sys.executable, str(ROOT / "dv/run_tests.py"), "--tests", str(list_path), "--jobs",
-               str(args.jobs), "--build", str(args.build)]
+    command = [sys.executable, str(ROOT / "dv/run_tests.py"), "--tests", str(list_path), "--only", "perf_stream",
+               "--jobs", str(args.jobs), "--build", str(args.build)]
     with open(args.build / "perf_starts.runs.log", "a") as output:
         subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
 
