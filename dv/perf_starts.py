@@ -19,11 +19,17 @@ MISSES = re.compile(r"target 1 missed|column commands per cycle, required at lea
 
 
 def run(entries, list_path, args):
+    if args.resume:
+        entries = [entry for entry in entries if not figures(args.build / "logs" / log_name(entry))]
     list_path.write_text("".join(f"perf_stream {entry}\n" for entry in entries))
     command = [sys.executable, str(ROOT / "dv/run_tests.py"), "--tests", str(list_path), "--only", "perf_stream",
                "--jobs", str(args.jobs), "--build", str(args.build)]
     with open(args.build / "perf_starts.runs.log", "a") as output:
         subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+
+
+def log_name(entry):
+    return ".".join(["perf_stream", *(part.lstrip("+") for part in entry.split())]) + ".log"
 
 
 def figures(log):
@@ -45,29 +51,31 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--build", type=Path, default=ROOT / "build/perf-starts")
     parser.add_argument("--report-only", action="store_true", help="read the logs of an earlier sweep")
+    parser.add_argument("--resume", action="store_true", help="keep the runs of an earlier sweep that gave figures")
     args = parser.parse_args()
     args.build = args.build.resolve()
     logs = args.build / "logs"
     args.build.mkdir(parents=True, exist_ok=True)
 
-    # The default start of every seed gives the earliest k, and the other 15 starts follow it
+    # The default start of every seed gives the earliest k, and the other 15 starts follow it. They
+    # run start by start, so that a sweep cut short still covers every seed.
     if not args.report_only:
         run([str(seed) for seed in SEEDS], args.build / "starts_default.txt", args)
-    default = {seed: figures(logs / f"perf_stream.{seed}.log") for seed in SEEDS}
+    default = {seed: figures(logs / log_name(str(seed))) for seed in SEEDS}
     earliest = {result[0] for result in default.values() if result}
     if len(earliest) != 1:
         sys.exit(f"default runs give no single earliest k: {sorted(earliest)}")
     first_k = earliest.pop()
     later = range(first_k + 1, first_k + STARTS)
     if not args.report_only:
-        run([f"{seed} +start_k={k}" for seed in SEEDS for k in later], args.build / "starts_later.txt", args)
+        run([f"{seed} +start_k={k}" for k in later for seed in SEEDS], args.build / "starts_later.txt", args)
 
     # TABLE
     print(f"perf_stream, first AR handshake at k = {first_k} (default start) to {first_k + STARTS - 1}")
     print("seed   busy % low/median/high    columns low/median/high  <85%  <1.7  default k, busy, columns")
     runs, broken = [], []
     for seed in SEEDS:
-        results = [default[seed]] + [figures(logs / f"perf_stream.{seed}.start_k={k}.log") for k in later]
+        results = [default[seed]] + [figures(logs / log_name(f"{seed} +start_k={k}")) for k in later]
         for k, result in zip(range(first_k, first_k + STARTS), results):
             if result is None or result[3] or result[0] != k:
                 broken.append(f"seed {seed} k {k}")
