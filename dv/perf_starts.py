@@ -14,7 +14,7 @@ COLUMNS_TARGET = 1.7
 
 START = re.compile(r"traffic starts (-?\d+) cycles after the cycle that holds T0")
 BUSY = re.compile(r"target 1, streaming reads: ([\d.]+)% of DFI data phases busy")
-COLUMNS = re.compile(r"pc\d: ([\d.]+) column commands per cycle")
+COLUMNS = re.compile(r"pc\d: ([\d.]+) column commands per cycle over")
 MISSES = re.compile(r"target 1 missed|column commands per cycle, required at least 1.7")
 
 
@@ -57,47 +57,57 @@ def main():
     logs = args.build / "logs"
     args.build.mkdir(parents=True, exist_ok=True)
 
-    # The default start of every seed gives the earliest k, and the other 15 starts follow it. They
-    # run start by start, so that a sweep cut short still covers every seed.
+    # The default start of a seed is its earliest k, which depends on where init() polls STATUS, and
+    # its other 15 starts follow it. They run start by start, so that a sweep cut short still covers
+    # every seed.
     if not args.report_only:
         run([str(seed) for seed in SEEDS], args.build / "starts_default.txt", args)
     default = {seed: figures(logs / log_name(str(seed))) for seed in SEEDS}
-    earliest = {result[0] for result in default.values() if result}
-    if len(earliest) != 1:
-        sys.exit(f"default runs give no single earliest k: {sorted(earliest)}")
-    first_k = earliest.pop()
-    later = range(first_k + 1, first_k + STARTS)
+    entries = {seed: [str(seed)] for seed in SEEDS}
+    for offset in range(1, STARTS):
+        for seed in SEEDS:
+            if default[seed]:
+                entries[seed].append(f"{seed} +start_k={default[seed][0] + offset}")
     if not args.report_only:
-        run([f"{seed} +start_k={k}" for k in later for seed in SEEDS], args.build / "starts_later.txt", args)
+        run([entries[seed][offset] for offset in range(1, STARTS) for seed in SEEDS if default[seed]],
+            args.build / "starts_later.txt", args)
 
     # TABLE
-    print(f"perf_stream, first AR handshake at k = {first_k} (default start) to {first_k + STARTS - 1}")
-    print("seed   busy % low/median/high    columns low/median/high  <85%  <1.7  default k, busy, columns")
-    runs, broken = [], []
+    print("perf_stream, first AR handshake in the 16 cycles from the default start, k counted from T0")
+    print("seed   busy % low/median/high   columns low/median/high  <85%  <1.7  default k, busy, columns")
+    runs, missing, broken = [], [], []
     for seed in SEEDS:
-        results = [default[seed]] + [figures(logs / log_name(f"{seed} +start_k={k}")) for k in later]
-        for k, result in zip(range(first_k, first_k + STARTS), results):
-            if result is None or result[3] or result[0] != k:
-                broken.append(f"seed {seed} k {k}")
-        good = [result for result in results if result]
-        if not good:
+        results = []
+        for entry in entries[seed]:
+            log = logs / log_name(entry)
+            result = figures(log)
+            wanted = int(entry.split("=")[1]) if "=" in entry else None
+            if not log.exists():
+                missing.append(entry)
+            elif result is None or result[3] or wanted not in (None, result[0]):
+                broken.append(entry)
+            else:
+                results.append(result)
+        if not results:
             continue
-        busy = [result[1] for result in good]
-        columns = [result[2] for result in good]
+        busy = [result[1] for result in results]
+        columns = [result[2] for result in results]
         runs += list(zip(busy, columns))
         base = default[seed]
         print(f"{seed:<6} {spread(busy, 2)}  {spread(columns, 3)}  {sum(b < BUSY_TARGET for b in busy):4d}  "
-              f"{sum(c < COLUMNS_TARGET for c in columns):4d}  "
-              + (f"{base[0]}, {base[1]:.2f}%, {base[2]:.3f}" if base else "no result"))
+              f"{sum(c < COLUMNS_TARGET for c in columns):4d}  {base[0]}, {base[1]:.2f}%, {base[2]:.3f}"
+              + ("" if len(results) == STARTS else f"  ({len(results)} starts)"))
     busy = [pair[0] for pair in runs]
     columns = [pair[1] for pair in runs]
-    print(f"all    {spread(busy, 2)}  {spread(columns, 3)}  {sum(b < BUSY_TARGET for b in busy):4d}  "
-          f"{sum(c < COLUMNS_TARGET for c in columns):4d}  over {len(runs)} runs")
-    for case in broken:
-        print(f"no figures, wrong start or another error: {case}, log in {logs}")
+    if runs:
+        print(f"all    {spread(busy, 2)}  {spread(columns, 3)}  {sum(b < BUSY_TARGET for b in busy):4d}  "
+              f"{sum(c < COLUMNS_TARGET for c in columns):4d}  over {len(runs)} runs")
+    for entry in broken:
+        print(f"no figures, wrong start or another error: perf_stream {entry}, log {logs / log_name(entry)}")
+    if missing:
+        print(f"{len(missing)} runs not run")
     missed = sum(b < BUSY_TARGET for b in busy) + sum(c < COLUMNS_TARGET for c in columns)
-    return 1 if broken or missed or len(runs) != len(SEEDS) * STARTS else 0
-
+    return 1 if broken or missing or missed or len(runs) != len(SEEDS) * STARTS else 0
 
 if __name__ == "__main__":
     sys.exit(main())
