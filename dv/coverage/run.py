@@ -172,7 +172,7 @@ def main():
     counts = []
     covers = []
     for test in top:
-        stem = f"{test.name.replace('/', '_')}.{test.seed}"
+        stem = test.log_name
         target = data / f"{stem}.dat"
         if target.exists():
             counts.append(target)
