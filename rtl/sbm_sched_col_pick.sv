@@ -40,7 +40,9 @@ module sbm_sched_col_pick
     output row_t       [COL_SLOTS-1:0]                slot_row,
     output col_t       [COL_SLOTS-1:0]                slot_col,
     output logic       [COL_SLOTS-1:0]                slot_ap,
-    output logic       [          1:0]                pick_count
+    output logic       [          1:0]                pick_count,
+    output logic       [COL_SLOTS-1:0]                pick_valid,           // first, second pick
+    output logic       [COL_SLOTS-1:0][    IDX_W-1:0] pick_idx              // by view position
 );
 
   localparam int unsigned CELLS = NUM_BG * NUM_PORTS;
@@ -56,43 +58,37 @@ module sbm_sched_col_pick
   endfunction
 
   // COLUMN ELIGIBILITY
-  // The bank group of every search cell is fixed, so the bank readiness of an entry is selected
-  // among the four banks of a group, per group, rather than among all sixteen.
+  // Both queues are searched by the same cells, and the direction selects the members of each
+  // cell only after the eligibility of both queues is formed, so that the fan-out of the direction
+  // stays off the front of the search. The bank group of every cell is fixed, so the bank
+  // readiness of a read is selected among the four banks of its group. A write cell holds one bank
+  // alone, so its readiness applies to the cell after the search.
   q_view_t [DEPTH-1:0] cur_view;
   logic    [DEPTH-1:0] cur_fwd;
-  logic    [DEPTH-1:0] base_ok;  // ready, not held, and a hit or a forward with credit
+  logic    [DEPTH-1:0] rd_base_ok;  // ready, not held, and a hit or a forward with credit
+  logic    [DEPTH-1:0] wr_base_ok;
 
   assign cur_view = dir_write ? wq_view : rq_view;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       cur_fwd[i] = !dir_write && rq_view[i].fwd;
-      if (dir_write) begin
-        base_ok[i] = wq_view[i].valid && wq_view[i].ready && !wq_taken[i] && wq_view[i].hit;
-      end else begin
-        base_ok[i] = rq_view[i].valid && rq_view[i].ready && !rq_taken[i] && tag_ok1 &&
-            (rq_view[i].fwd ? fwd_ok1 : rq_view[i].hit);
-      end
+      rd_base_ok[i] = rq_view[i].valid && rq_view[i].ready && !rq_taken[i] && tag_ok1 &&
+          (rq_view[i].fwd ? fwd_ok1 : rq_view[i].hit);
+      wr_base_ok[i] = wq_view[i].valid && wq_view[i].ready && !wq_taken[i] && wq_view[i].hit;
     end
   end
 
-  logic [NUM_BG-1:0][DEPTH-1:0][COL_SLOTS-1:0] group_slot_ok;
-  logic [NUM_BG-1:0][DEPTH-1:0]                group_elig;
+  logic [NUM_BG-1:0][DEPTH-1:0][COL_SLOTS-1:0] rd_slot_ok;
+  logic [NUM_BG-1:0][DEPTH-1:0]                rd_elig;
 
   always_comb begin
     for (int g = 0; g < NUM_BG; g++) begin
       for (int i = 0; i < DEPTH; i++) begin
-        logic [COL_SLOTS-1:0] rd_ok;
-        logic [COL_SLOTS-1:0] wr_ok;
-        logic                 rd_in;
-        logic                 wr_in;
-        rd_ok = rq_view[i].fwd ? ~wbuf_busy :
+        rd_slot_ok[g][i] = rq_view[i].fwd ? ~wbuf_busy :
             bank_rd_ok[g*BANKS_PER_BG+int'(rq_view[i].bank[BA_W-1:0])];
-        wr_ok = bank_wr_ok[g*BANKS_PER_BG+int'(wq_view[i].bank[BA_W-1:0])];
-        rd_in = rq_view[i].bank[BANK_W-1:BA_W] == BG_W'(g) && (|rd_ok);
-        wr_in = wq_view[i].bank[BANK_W-1:BA_W] == BG_W'(g) && (|wr_ok);
-        group_slot_ok[g][i] = dir_write ? wr_ok : rd_ok;
-        group_elig[g][i] = base_ok[i] && (dir_write ? wr_in : rd_in);
+        rd_elig[g][i] = rd_base_ok[i] && rq_view[i].bank[BANK_W-1:BA_W] == BG_W'(g) &&
+            (|rd_slot_ok[g][i]);
       end
     end
   end
@@ -133,24 +129,21 @@ module sbm_sched_col_pick
 
   // Write cells are per bank because a blocked candidate empties its cell for the cycle. With
   // cells per port, a younger write of another port could then pass an older write to its block.
-  logic [DEPTH-1:0][PORT_W-1:0] cell_key;
-
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      cell_key[i] = dir_write ? PORT_W'(cur_view[i].bank[BA_W-1:0]) : cur_view[i].port;
-    end
-  end
-
   for (genvar c = 0; c < CELLS; c++) begin : g_cell
     localparam int unsigned Group = c / NUM_PORTS;
     localparam int unsigned Key = c % NUM_PORTS;
+    localparam int unsigned WriteBank = Group * BANKS_PER_BG + Key;
 
     logic [DEPTH-1:0] member;
     logic [DEPTH-1:0] first;
+    logic             write_ready;
+
+    assign write_ready = |bank_wr_ok[WriteBank];
 
     always_comb begin
       for (int i = 0; i < DEPTH; i++) begin
-        member[i] = group_elig[Group][i] && cell_key[i] == PORT_W'(Key);
+        member[i] = dir_write ? wr_base_ok[i] && wq_view[i].bank == bank_t'(WriteBank) :
+            rd_elig[Group][i] && rq_view[i].port == PORT_W'(Key);
       end
       first   = lowest_one(member);
 
@@ -159,7 +152,7 @@ module sbm_sched_col_pick
         if (first[i]) begin
           cand[c].idx     = cand[c].idx | IDX_W'(i);
           cand[c].ptr     = cand[c].ptr | cur_view[i].ptr;
-          cand[c].slot_ok = cand[c].slot_ok | group_slot_ok[Group][i];
+          cand[c].slot_ok = cand[c].slot_ok | rd_slot_ok[Group][i];
           cand[c].fwd     = cand[c].fwd | cur_fwd[i];
           cand[c].port    = cand[c].port | cur_view[i].port;
           cand[c].bank    = cand[c].bank | cur_view[i].bank;
@@ -173,8 +166,9 @@ module sbm_sched_col_pick
           (policy_ap_bank[cand[c].bank] || (end_one && policy_ap_switch[cand[c].bank]));
       cand[c].ap_two = !cand[c].fwd &&
           (policy_ap_bank[cand[c].bank] || (end_two && policy_ap_switch[cand[c].bank]));
+      if (dir_write) cand[c].slot_ok = bank_wr_ok[WriteBank];
       // A blocked candidate drops out of this cycle instead of passing the search to the next one.
-      cell_valid[c] = (|member) && !(|(first & blocked));
+      cell_valid[c] = (|member) && !(|(first & blocked)) && (!dir_write || write_ready);
     end
   end
 
@@ -217,56 +211,75 @@ module sbm_sched_col_pick
     end
   end
 
+  // SLOT RULES PER CELL AND PAIR
+  // Whether a second pick may go beside the first, and which slot each takes, depends only on the
+  // two candidates, so it is formed for every pair beside the pick itself and then selected by
+  // the first pick like a field. The older pick takes slot 0 when both fit that way round, else
+  // the picks swap slots. A second pick that fits no free slot, or lacks credit, waits for a later
+  // cycle.
+  logic [CELLS-1:0] a_fits;  // the cell can be the first pick
+  logic [CELLS-1:0] b_goes;  // the cell's second pick goes beside it
+  logic [CELLS-1:0] a_slot_of;  // slot of the cell as the first pick
+
+  always_comb begin
+    for (int c = 0; c < CELLS; c++) begin
+      logic b_slot1;
+      a_fits[c] = !(slot1_claimed && !cand[c].slot_ok[0]);
+      b_goes[c] = 1'b0;
+      b_slot1   = 1'b0;
+      for (int d = 0; d < CELLS; d++) begin
+        logic allowed;
+        logic fits;
+        allowed = !slot1_claimed && !(dir_write && last_write) &&
+            (dir_write || (tag_ok2 && !(cand[c].fwd && cand[d].fwd && !fwd_ok2))) &&
+            !(!cand[c].fwd && !cand[d].fwd && !two_columns_ok);
+        fits = (cand[c].slot_ok[0] && cand[d].slot_ok[1]) ||
+            (cand[c].slot_ok[1] && cand[d].slot_ok[0]);
+        if (second_given[c][d] && allowed && fits) begin
+          b_goes[c] = 1'b1;
+          b_slot1   = !(cand[c].slot_ok[0] && cand[d].slot_ok[1]);
+        end
+      end
+      a_slot_of[c] = b_goes[c] ? b_slot1 : !cand[c].slot_ok[0];
+    end
+  end
+
   // PICK FIELDS
   logic  pick_a_valid;
-  logic  pick_b_valid;
   cand_t pick_a;
   cand_t pick_b;
+  logic  pick_a_fits;
+  logic  pick_b_goes;
+  logic  a_slot;
 
   always_comb begin
     pick_a_valid = |first_pick;
-    pick_b_valid = |second_pick;
     pick_a = '0;
     pick_b = '0;
+    pick_a_fits = 1'b0;
+    pick_b_goes = 1'b0;
+    a_slot = 1'b0;
     for (int c = 0; c < CELLS; c++) begin
-      if (first_pick[c]) pick_a = pick_a | cand[c];
+      if (first_pick[c]) begin
+        pick_a      = pick_a | cand[c];
+        pick_a_fits = pick_a_fits | a_fits[c];
+        pick_b_goes = pick_b_goes | b_goes[c];
+        a_slot      = a_slot | a_slot_of[c];
+      end
       if (second_pick[c]) pick_b = pick_b | cand[c];
     end
   end
 
   // SLOT ASSIGNMENT
-  // The older pick takes slot 0 when both fit that way round, else the picks swap slots. A
-  // second pick that fits no free slot, or lacks credit, waits for a later cycle.
-  logic  second_allowed;
   logic  a_valid;
   logic  b_valid;
-  logic  a_slot;
-  cand_t slot_pick      [COL_SLOTS];
+  cand_t slot_pick[COL_SLOTS];
 
   always_comb begin
-    second_allowed = pick_b_valid;
-    if (!dir_write) begin
-      if (!tag_ok2) second_allowed = 1'b0;
-      if (pick_a.fwd && pick_b.fwd && !fwd_ok2) second_allowed = 1'b0;
-    end
-    if (!pick_a.fwd && !pick_b.fwd && !two_columns_ok) second_allowed = 1'b0;
-    if (dir_write && last_write) second_allowed = 1'b0;
-    if (slot1_claimed) second_allowed = 1'b0;
-
     // Blocking every column is applied here rather than per entry, to keep its fan-out off the
     // search.
-    a_valid = pick_a_valid && !end_now && !col_block_all && !(slot1_claimed && !pick_a.slot_ok[0]);
-    b_valid = a_valid && second_allowed;
-    a_slot  = !pick_a.slot_ok[0];
-    if (b_valid) begin
-      if (pick_a.slot_ok[0] && pick_b.slot_ok[1]) begin
-        a_slot = 1'b0;
-      end else if (pick_a.slot_ok[1] && pick_b.slot_ok[0]) begin
-        a_slot = 1'b1;
-      end else begin
-        b_valid = 1'b0;
-      end
-    end
+    a_valid      = pick_a_valid && !end_now && !col_block_all && pick_a_fits;
+    b_valid      = a_valid && pick_b_goes;
 
     slot_pick[0] = '0;
     slot_pick[1] = '0;
@@ -284,6 +297,9 @@ module sbm_sched_col_pick
     end
     pick_count = {1'b0, a_valid} + {1'b0, b_valid};
   end
+
+  assign pick_valid = {b_valid, a_valid};
+  assign pick_idx   = {pick_b.idx, pick_a.idx};
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_out
     assign slot_ptr[s]  = slot_pick[s].ptr;

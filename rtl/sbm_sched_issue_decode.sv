@@ -33,12 +33,13 @@ module sbm_sched_issue_decode
   localparam int unsigned ROW_PHASE = 2 * PC_ID;
 
   // DECODED ISSUE REGISTERS
-  // The banks and groups of the issue registers are decoded before they are registered, so the
-  // correction of the next search starts from one-hot flops rather than from a bank compare.
+  // The banks of the issue registers are decoded before they are registered, so the correction
+  // of the next search starts from one-hot flops rather than from a bank compare.
   bank_mask_t [COL_SLOTS-1:0]             col_bank_d;  // DRAM column to the bank
   bank_mask_t [COL_SLOTS-1:0]             col_bank_q;
+  bank_mask_t [COL_SLOTS-1:0]             col_ap_d;  // the same with auto-precharge
+  bank_mask_t [COL_SLOTS-1:0]             col_ap_q;
   logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_d;  // DRAM column to the group
-  logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q;
   bank_mask_t                             row_settle_d;  // ACT, PRE, REFPB, RFM, PREA or REFAB
   bank_mask_t                             row_settle_q;
   logic                                   activate_d;  // ACT, REFPB or RFM, each an activate
@@ -49,6 +50,7 @@ module sbm_sched_issue_decode
       for (int b = 0; b < NUM_BANKS; b++) begin
         col_bank_d[s][b] = col_issue_d[s].valid && !col_issue_d[s].fwd &&
             col_issue_d[s].bank == bank_t'(b);
+        col_ap_d[s][b] = col_bank_d[s][b] && col_issue_d[s].ap;
       end
       for (int g = 0; g < NUM_BG; g++) begin
         col_group_d[s][g] = col_issue_d[s].valid && !col_issue_d[s].fwd &&
@@ -68,30 +70,25 @@ module sbm_sched_issue_decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_bank_q   <= '0;
-      col_group_q  <= '0;
+      col_ap_q     <= '0;
       row_settle_q <= '0;
       activate_q   <= 1'b0;
     end else begin
       col_bank_q   <= col_bank_d;
-      col_group_q  <= col_group_d;
+      col_ap_q     <= col_ap_d;
       row_settle_q <= row_settle_d;
       activate_q   <= activate_d;
     end
   end
 
   // ISSUE DECODE
-  logic       [COL_SLOTS-1:0] issue_dram;
-  bank_mask_t                 issue_ap_bank;
-
-  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_issue_decode
-    assign issue_dram[s] = col_issue_q[s].valid && !col_issue_q[s].fwd;
-  end
+  bank_mask_t issue_ap_bank;
 
   always_comb begin
     issue_ap_bank  = '0;
     issue_hit_bank = '0;
     for (int s = 0; s < COL_SLOTS; s++) begin
-      issue_ap_bank = issue_ap_bank | (col_bank_q[s] & {NUM_BANKS{col_issue_q[s].ap}});
+      issue_ap_bank = issue_ap_bank | col_ap_q[s];
       issue_hit_bank = issue_hit_bank |
           (col_bank_q[s] & {NUM_BANKS{col_issue_q[s].write == dir_write}});
     end
@@ -100,7 +97,8 @@ module sbm_sched_issue_decode
   // TIMING FLAGS
   // Commands of the issue registers and of this search are 2, 4 or 6 CK apart on the column slots
   // (index 0, 1, 2) and 4 CK apart on the row slot. The timing registers only change while the
-  // DRAM is idle, so these compares are registered.
+  // DRAM is idle, so these compares are registered, the column gaps within the group readiness
+  // below.
   localparam int unsigned GAPS = 3;
 
   typedef struct packed {
@@ -109,6 +107,9 @@ module sbm_sched_issue_decode
     logic [GAPS-1:0] wtr_s;  // write to read, from the command
     logic [GAPS-1:0] wtr_l;
     logic [GAPS-1:0] rtw;
+  } col_gap_t;
+
+  typedef struct packed {
     logic rrd_s;
     logic rrd_l;
     logic [COL_SLOTS-1:0] rtp;  // read in slot s to PRE in the next row slot
@@ -116,20 +117,21 @@ module sbm_sched_issue_decode
     logic two_columns;  // tCCD_S between the two slots of one cycle
   } gap_ok_t;
 
-  gap_ok_t gap_ok_d;
-  gap_ok_t gap_ok_q;
+  col_gap_t col_gap_d;
+  gap_ok_t  gap_ok_d;
+  gap_ok_t  gap_ok_q;
 
   always_comb begin
     logic [T_W+1:0] write_span;
     write_span = (T_W + 2)'(cfg.timing.wl) + (T_W + 2)'(2);
     for (int k = 0; k < GAPS; k++) begin
       logic [T_W+1:0] gap;
-      gap               = (T_W + 2)'(2 + 2 * k);
-      gap_ok_d.ccd_s[k] = (T_W + 2)'(cfg.timing.ccd_s) <= gap;
-      gap_ok_d.ccd_l[k] = (T_W + 2)'(cfg.timing.ccd_l) <= gap;
-      gap_ok_d.wtr_s[k] = write_span + (T_W + 2)'(cfg.timing.wtr_s) <= gap;
-      gap_ok_d.wtr_l[k] = write_span + (T_W + 2)'(cfg.timing.wtr_l) <= gap;
-      gap_ok_d.rtw[k]   = (T_W + 2)'(cfg.timing.rtw) <= gap;
+      gap                = (T_W + 2)'(2 + 2 * k);
+      col_gap_d.ccd_s[k] = (T_W + 2)'(cfg.timing.ccd_s) <= gap;
+      col_gap_d.ccd_l[k] = (T_W + 2)'(cfg.timing.ccd_l) <= gap;
+      col_gap_d.wtr_s[k] = write_span + (T_W + 2)'(cfg.timing.wtr_s) <= gap;
+      col_gap_d.wtr_l[k] = write_span + (T_W + 2)'(cfg.timing.wtr_l) <= gap;
+      col_gap_d.rtw[k]   = (T_W + 2)'(cfg.timing.rtw) <= gap;
     end
     gap_ok_d.rrd_s = cfg.timing.rrd_s <= T_W'(4);
     gap_ok_d.rrd_l = cfg.timing.rrd_l <= T_W'(4);
@@ -154,33 +156,49 @@ module sbm_sched_issue_decode
 
   // COLUMN READINESS PER BANK GROUP
   // The columns of the issue registers constrain this search's columns by tCCD, tWTR and tRTW.
-  logic [NUM_BG-1:0][COL_SLOTS-1:0] group_rd_ok;
-  logic [NUM_BG-1:0][COL_SLOTS-1:0] group_wr_ok;
+  // It is registered from the search's picks, so the next search starts from flops.
+  typedef logic [NUM_BG-1:0][COL_SLOTS-1:0] group_ok_t;
 
-  always_comb begin
+  function automatic group_ok_t group_ok(
+      input logic [COL_SLOTS-1:0][NUM_BG-1:0] group, input logic [COL_SLOTS-1:0] dram,
+      input logic [COL_SLOTS-1:0] write, input col_gap_t gap, input logic read_side);
+    group_ok_t ok;
     for (int g = 0; g < NUM_BG; g++) begin
       for (int s = 0; s < COL_SLOTS; s++) begin
-        group_rd_ok[g][s] = 1'b1;
-        group_wr_ok[g][s] = 1'b1;
+        ok[g][s] = 1'b1;
         for (int p = 0; p < COL_SLOTS; p++) begin
           logic [1:0] k;
           logic same;
-          logic ccd;
           k    = 2'(s - p + 1);
-          same = col_group_q[p][g];
-          ccd  = same ? gap_ok_q.ccd_l[k] : gap_ok_q.ccd_s[k];
-          if (issue_dram[p]) begin
-            if (!ccd) begin
-              group_rd_ok[g][s] = 1'b0;
-              group_wr_ok[g][s] = 1'b0;
-            end
-            if (col_issue_q[p].write && !(same ? gap_ok_q.wtr_l[k] : gap_ok_q.wtr_s[k])) begin
-              group_rd_ok[g][s] = 1'b0;
-            end
-            if (!col_issue_q[p].write && !gap_ok_q.rtw[k]) group_wr_ok[g][s] = 1'b0;
+          same = group[p][g];
+          if (dram[p]) begin
+            if (!(same ? gap.ccd_l[k] : gap.ccd_s[k])) ok[g][s] = 1'b0;
+            if (read_side && write[p] && !(same ? gap.wtr_l[k] : gap.wtr_s[k])) ok[g][s] = 1'b0;
+            if (!read_side && !write[p] && !gap.rtw[k]) ok[g][s] = 1'b0;
           end
         end
       end
+    end
+    return ok;
+  endfunction
+
+  logic      [COL_SLOTS-1:0] dram_d;
+  logic      [COL_SLOTS-1:0] write_d;
+  group_ok_t                 group_rd_ok;
+  group_ok_t                 group_wr_ok;
+
+  for (genvar s = 0; s < COL_SLOTS; s++) begin : g_dram_d
+    assign dram_d[s]  = col_issue_d[s].valid && !col_issue_d[s].fwd;
+    assign write_d[s] = col_issue_d[s].write;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_rd_ok <= '1;
+      group_wr_ok <= '1;
+    end else begin
+      group_rd_ok <= group_ok(col_group_d, dram_d, write_d, col_gap_d, 1'b1);
+      group_wr_ok <= group_ok(col_group_d, dram_d, write_d, col_gap_d, 1'b0);
     end
   end
 

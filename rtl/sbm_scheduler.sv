@@ -159,43 +159,62 @@ module sbm_scheduler
   assign issue_fwds  = count2(issue_fwd);
 
   // ENTRIES IN THE ISSUE REGISTERS
-  // Their issued marks reach the views one cycle later, so they are left out by pointer.
-  logic [DEPTH-1:0] rq_taken;
-  logic [DEPTH-1:0] wq_taken;
-
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      rq_taken[i] = 1'b0;
-      wq_taken[i] = 1'b0;
-      for (int s = 0; s < COL_SLOTS; s++) begin
-        if (issue_read[s] && rq_view[i].ptr == col_issue_q[s].ptr) rq_taken[i] = 1'b1;
-        if (issue_write[s] && wq_view[i].ptr == col_issue_q[s].ptr) wq_taken[i] = 1'b1;
-      end
-    end
-  end
+  // Their issued marks reach the views one cycle later, so the search leaves them out itself.
+  logic [   DEPTH-1:0] rq_taken;
+  logic [   DEPTH-1:0] wq_taken;
 
   // CREDITS
   // Each counter already holds what the issue registers of the previous cycles took, and the
-  // search takes off what the current issue registers use.
+  // search takes off what the current issue registers use. The flags that the search tests are
+  // registered, formed from the next count for each number of reads and forwards that this
+  // search can pick, so that the issue registers stay off the front of the search.
   logic [CREDIT_W-1:0] tag_credit_q;
   logic [CREDIT_W-1:0] fwd_credit_q;
-  logic                tag_ok1;
+  logic [CREDIT_W-1:0] tag_credit_d;
+  logic [CREDIT_W-1:0] fwd_credit_d;
+  logic                tag_ok1;  // one more read fits
   logic                tag_ok2;
   logic                fwd_ok1;
   logic                fwd_ok2;
+  logic [         3:0] tag_above;  // next count above 0, 1, 2 and 3
+  logic [         3:0] fwd_above;
+  logic [         1:0] next_reads;
+  logic [         1:0] next_fwds;
 
-  assign tag_ok1 = tag_credit_q > CREDIT_W'(issue_reads);
-  assign tag_ok2 = tag_credit_q > CREDIT_W'(issue_reads) + CREDIT_W'(1);
-  assign fwd_ok1 = fwd_credit_q > CREDIT_W'(issue_fwds);
-  assign fwd_ok2 = fwd_credit_q > CREDIT_W'(issue_fwds) + CREDIT_W'(1);
+  assign tag_credit_d = tag_credit_q + CREDIT_W'(rr_tag_credit) - CREDIT_W'(issue_reads);
+  assign fwd_credit_d = fwd_credit_q + CREDIT_W'(rr_fwd_credit) - CREDIT_W'(issue_fwds);
+
+  for (genvar k = 0; k < 4; k++) begin : g_credit_above
+    assign tag_above[k] = tag_credit_d > CREDIT_W'(k);
+    assign fwd_above[k] = fwd_credit_d > CREDIT_W'(k);
+  end
+
+  always_comb begin
+    logic [COL_SLOTS-1:0] read_d;
+    logic [COL_SLOTS-1:0] fwd_d;
+    for (int s = 0; s < COL_SLOTS; s++) begin
+      read_d[s] = col_issue_d[s].valid && !col_issue_d[s].write;
+      fwd_d[s]  = read_d[s] && col_issue_d[s].fwd;
+    end
+    next_reads = count2(read_d);
+    next_fwds  = count2(fwd_d);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_credit_q <= CREDIT_W'(RR_TAG_DEPTH);
       fwd_credit_q <= CREDIT_W'(RR_FWD_DEPTH);
+      tag_ok1      <= RR_TAG_DEPTH > 0;
+      tag_ok2      <= RR_TAG_DEPTH > 1;
+      fwd_ok1      <= RR_FWD_DEPTH > 0;
+      fwd_ok2      <= RR_FWD_DEPTH > 1;
     end else begin
-      tag_credit_q <= tag_credit_q + CREDIT_W'(rr_tag_credit) - CREDIT_W'(issue_reads);
-      fwd_credit_q <= fwd_credit_q + CREDIT_W'(rr_fwd_credit) - CREDIT_W'(issue_fwds);
+      tag_credit_q <= tag_credit_d;
+      fwd_credit_q <= fwd_credit_d;
+      tag_ok1      <= tag_above[next_reads];
+      tag_ok2      <= tag_above[next_reads+2'd1];
+      fwd_ok1      <= fwd_above[next_fwds];
+      fwd_ok2      <= fwd_above[next_fwds+2'd1];
     end
   end
 
@@ -384,15 +403,17 @@ module sbm_scheduler
   assign sched_dir_write = dir_write_q;
 
   // COLUMN SEARCH
-  logic  [COL_SLOTS-1:0]             wbuf_busy;
-  logic  [COL_SLOTS-1:0]             slot_valid;
-  logic  [COL_SLOTS-1:0][QIDX_W-1:0] slot_ptr;
-  logic  [COL_SLOTS-1:0]             slot_fwd;
-  logic  [COL_SLOTS-1:0][PORT_W-1:0] slot_port;
-  bank_t [COL_SLOTS-1:0]             slot_bank;
-  row_t  [COL_SLOTS-1:0]             slot_row;
-  col_t  [COL_SLOTS-1:0]             slot_col;
-  logic  [COL_SLOTS-1:0]             slot_ap;
+  logic  [COL_SLOTS-1:0]                    wbuf_busy;
+  logic  [COL_SLOTS-1:0]                    slot_valid;
+  logic  [COL_SLOTS-1:0][       QIDX_W-1:0] slot_ptr;
+  logic  [COL_SLOTS-1:0]                    slot_fwd;
+  logic  [COL_SLOTS-1:0][       PORT_W-1:0] slot_port;
+  bank_t [COL_SLOTS-1:0]                    slot_bank;
+  row_t  [COL_SLOTS-1:0]                    slot_row;
+  col_t  [COL_SLOTS-1:0]                    slot_col;
+  logic  [COL_SLOTS-1:0]                    slot_ap;
+  logic  [COL_SLOTS-1:0]                    pick_valid;
+  logic  [COL_SLOTS-1:0][$clog2(DEPTH)-1:0] pick_idx;
 
   sbm_sched_col_pick #(
       .DEPTH(DEPTH)
@@ -430,7 +451,24 @@ module sbm_scheduler
       .slot_row           (slot_row),
       .slot_col           (slot_col),
       .slot_ap            (slot_ap),
-      .pick_count         (pick_count)
+      .pick_count         (pick_count),
+      .pick_valid         (pick_valid),
+      .pick_idx           (pick_idx)
+  );
+
+  sbm_sched_held #(
+      .DEPTH(DEPTH)
+  ) u_held (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rq_view   (rq_view),
+      .wq_view   (wq_view),
+      .dir_write (dir_write_q),
+      .pick_valid(pick_valid),
+      .pick_idx  (pick_idx),
+      .cpl_first (cpl_first),
+      .rq_taken  (rq_taken),
+      .wq_taken  (wq_taken)
   );
 
   for (genvar s = 0; s < COL_SLOTS; s++) begin : g_col_issue

@@ -28,6 +28,7 @@ rtl/sbm_page_policy.sv
 rtl/sbm_bank_timing.sv
 rtl/sbm_sched_batch.sv
 rtl/sbm_sched_col_pick.sv
+rtl/sbm_sched_held.sv
 rtl/sbm_sched_issue_pipe.sv
 rtl/sbm_sched_issue_decode.sv
 rtl/sbm_scheduler.sv

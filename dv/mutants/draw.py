@@ -39,6 +39,7 @@ FILE_TESTS = {
     "rtl/sbm_scheduler.sv": "unit/pc",
     "rtl/sbm_sched_batch.sv": "unit/pc",
     "rtl/sbm_sched_col_pick.sv": "unit/pc",
+    "rtl/sbm_sched_held.sv": "unit/pc",
     "rtl/sbm_sched_issue_pipe.sv": "unit/pc",
     "rtl/sbm_sched_issue_decode.sv": "unit/pc",
     "rtl/sbm_pc.sv": "unit/pc",

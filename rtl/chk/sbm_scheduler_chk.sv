@@ -9,41 +9,49 @@ module sbm_scheduler_chk
     parameter int unsigned WDATA_DELAY_MAX = 16
 ) (
     /* verilator lint_off UNUSEDSIGNAL */  // a checker reads only the fields it checks
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input cfg_t                                     cfg,
-    input q_view_t      [    DEPTH-1:0]             rq_view,
-    input q_view_t      [    DEPTH-1:0]             wq_view,
-    input bank_ready_t  [NUM_BANKS-1:0]             timing_bank_ready,
-    input col_issue_t   [COL_SLOTS-1:0]             col_issue_d,        // this cycle's search
-    input row_cmd_t                                 row_issue_d,
-    input col_issue_t   [COL_SLOTS-1:0]             col_issue_q,        // the issue registers
-    input row_cmd_t                                 row_issue_q,
-    input bank_mask_t   [COL_SLOTS-1:0]             col_bank_q,
-    input logic         [COL_SLOTS-1:0][NUM_BG-1:0] col_group_q,
-    input bank_mask_t                               row_settle_q,
-    input logic                                     activate_q,
-    input bank_mask_t                               event_act_q,
-    input logic                                     event_rfm_q,
-    input bank_mask_t                               pre_ok,
-    input bank_mask_t                               ref_ok,
-    input ref_req_t                                 refresh_req,
-    input logic                                     refresh_limit,
-    input rfm_req_t                                 rh_rfm_req,
-    input bank_mask_t                               rh_act_block,
-    input bank_mask_t   [COL_SLOTS-1:0]             event_bank_q,
-    input logic         [COL_SLOTS-1:0]             event_dram_q,
-    input pwr_pc_ctrl_t                             pwr_pc_ctrl,
-    input logic         [ CREDIT_W-1:0]             tag_credit_q,
-    input logic         [ CREDIT_W-1:0]             fwd_credit_q,
-    input logic         [COL_SLOTS-1:0]             fire_write,
-    input logic                                     col_s1_fwd0,
-    input logic                                     col_s1_fwd1,
-    input logic                                     dir_write_q,
-    input logic         [    DEPTH-1:0]             wq_complete,
-    input logic         [ QCOUNT_W-1:0]             rq_count,
-    input col_cmd_t     [COL_SLOTS-1:0]             pc_col_cmd,
-    input rd_issue_t    [COL_SLOTS-1:0]             pc_rd_issue
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input cfg_t                                        cfg,
+    input q_view_t      [    DEPTH-1:0]                rq_view,
+    input q_view_t      [    DEPTH-1:0]                wq_view,
+    input bank_ready_t  [NUM_BANKS-1:0]                timing_bank_ready,
+    input col_issue_t   [COL_SLOTS-1:0]                col_issue_d,        // this cycle's search
+    input row_cmd_t                                    row_issue_d,
+    input col_issue_t   [COL_SLOTS-1:0]                col_issue_q,        // the issue registers
+    input row_cmd_t                                    row_issue_q,
+    input bank_mask_t   [COL_SLOTS-1:0]                col_bank_q,
+    input bank_mask_t   [COL_SLOTS-1:0]                col_ap_q,
+    input logic         [   NUM_BG-1:0][COL_SLOTS-1:0] group_rd_ok,
+    input logic         [   NUM_BG-1:0][COL_SLOTS-1:0] group_wr_ok,
+    input bank_mask_t                                  row_settle_q,
+    input logic                                        activate_q,
+    input bank_mask_t                                  event_act_q,
+    input logic                                        event_rfm_q,
+    input bank_mask_t                                  pre_ok,
+    input bank_mask_t                                  ref_ok,
+    input ref_req_t                                    refresh_req,
+    input logic                                        refresh_limit,
+    input rfm_req_t                                    rh_rfm_req,
+    input bank_mask_t                                  rh_act_block,
+    input bank_mask_t   [COL_SLOTS-1:0]                event_bank_q,
+    input logic         [COL_SLOTS-1:0]                event_dram_q,
+    input pwr_pc_ctrl_t                                pwr_pc_ctrl,
+    input logic         [    DEPTH-1:0]                rq_taken,           // by view position
+    input logic         [    DEPTH-1:0]                wq_taken,
+    input logic         [ CREDIT_W-1:0]                tag_credit_q,
+    input logic         [ CREDIT_W-1:0]                fwd_credit_q,
+    input logic                                        tag_ok1,
+    input logic                                        tag_ok2,
+    input logic                                        fwd_ok1,
+    input logic                                        fwd_ok2,
+    input logic         [COL_SLOTS-1:0]                fire_write,
+    input logic                                        col_s1_fwd0,
+    input logic                                        col_s1_fwd1,
+    input logic                                        dir_write_q,
+    input logic         [    DEPTH-1:0]                wq_complete,
+    input logic         [ QCOUNT_W-1:0]                rq_count,
+    input col_cmd_t     [COL_SLOTS-1:0]                pc_col_cmd,
+    input rd_issue_t    [COL_SLOTS-1:0]                pc_rd_issue
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -66,6 +74,16 @@ module sbm_scheduler_chk
         end
       end
     end
+  end
+
+  // The search finds the same entries by registered position, moved with the compaction.
+  for (genvar i = 0; i < DEPTH; i++) begin : g_held
+    rq_held_by_position :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rq_view[i].valid |-> rq_taken[i] == rq_held[i]);
+    wq_held_by_position :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wq_view[i].valid |-> wq_taken[i] == wq_held[i]);
   end
 
   // SEARCH DECODE
@@ -322,6 +340,12 @@ module sbm_scheduler_chk
   search_within_fwd_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       CREDIT_W'(fwds) + CREDIT_W'(issue_fwds) <= fwd_credit_q);
+  credit_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_ok1 == (tag_credit_q > CREDIT_W'(issue_reads)) &&
+      tag_ok2 == (tag_credit_q > CREDIT_W'(issue_reads) + CREDIT_W'(1)) &&
+      fwd_ok1 == (fwd_credit_q > CREDIT_W'(issue_fwds)) &&
+      fwd_ok2 == (fwd_credit_q > CREDIT_W'(issue_fwds) + CREDIT_W'(1)));
   tag_credit_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) tag_credit_q <= CREDIT_W'(RR_TAG_DEPTH));
   fwd_credit_bounded :
@@ -367,17 +391,17 @@ module sbm_scheduler_chk
       |-> writes_now <= int'(cfg.max_write_batch));
 
   // DECODED ISSUE REGISTERS
-  bank_mask_t [COL_SLOTS-1:0]             col_bank_expect;
-  logic       [COL_SLOTS-1:0][NUM_BG-1:0] col_group_expect;
-  bank_mask_t                             row_settle_expect;
+  bank_mask_t [COL_SLOTS-1:0] col_bank_expect;
+  bank_mask_t [COL_SLOTS-1:0] col_ap_expect;
+  bank_mask_t                 row_settle_expect;
 
   always_comb begin
-    col_bank_expect  = '0;
-    col_group_expect = '0;
+    col_bank_expect = '0;
+    col_ap_expect   = '0;
     for (int s = 0; s < COL_SLOTS; s++) begin
       if (col_issue_q[s].valid && !col_issue_q[s].fwd) begin
         col_bank_expect[s][col_issue_q[s].bank] = 1'b1;
-        col_group_expect[s][col_issue_q[s].bank[BANK_W-1:BA_W]] = 1'b1;
+        if (col_issue_q[s].ap) col_ap_expect[s][col_issue_q[s].bank] = 1'b1;
       end
     end
     case (row_issue_q.cmd)
@@ -389,13 +413,53 @@ module sbm_scheduler_chk
 
   col_bank_decode :
   assert property (@(posedge clk) disable iff (!rst_n) col_bank_q == col_bank_expect);
-  col_group_decode :
-  assert property (@(posedge clk) disable iff (!rst_n) col_group_q == col_group_expect);
+  col_ap_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) col_ap_q == col_ap_expect);
+
   row_settle_decode :
   assert property (@(posedge clk) disable iff (!rst_n) row_settle_q == row_settle_expect);
   activate_decode :
   assert property (@(posedge clk) disable iff (!rst_n)
       activate_q == (row_issue_q.cmd inside {ROW_ACT, ROW_REFPB, ROW_RFM}));
+
+  // COLUMN GAPS TO THE ISSUE REGISTERS
+  // A column of the search in slot s is 2 + 2 (s - p) CK after the column of the issue registers in
+  // slot p. The unit registers these flags from the search, so they follow the timing registers
+  // one cycle late, and the checker does the same.
+  timing_t timing_q;
+  logic [NUM_BG-1:0][COL_SLOTS-1:0] group_rd_expect;
+  logic [NUM_BG-1:0][COL_SLOTS-1:0] group_wr_expect;
+
+  always_ff @(posedge clk) timing_q <= cfg.timing;
+
+  always_comb begin
+    for (int g = 0; g < NUM_BG; g++) begin
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        group_rd_expect[g][s] = 1'b1;
+        group_wr_expect[g][s] = 1'b1;
+        for (int p = 0; p < COL_SLOTS; p++) begin
+          int   gap;
+          int   wtr;
+          logic same;
+          gap  = 2 + 2 * (s - p + 1);
+          same = col_issue_q[p].bank[BANK_W-1:BA_W] == BG_W'(g);
+          wtr  = int'(timing_q.wl) + 2 + (same ? int'(timing_q.wtr_l) : int'(timing_q.wtr_s));
+          if (col_issue_q[p].valid && !col_issue_q[p].fwd) begin
+            if ((same ? int'(timing_q.ccd_l) : int'(timing_q.ccd_s)) > gap) begin
+              group_rd_expect[g][s] = 1'b0;
+              group_wr_expect[g][s] = 1'b0;
+            end
+            if (col_issue_q[p].write && wtr > gap) group_rd_expect[g][s] = 1'b0;
+            if (!col_issue_q[p].write && int'(timing_q.rtw) > gap) group_wr_expect[g][s] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  group_gaps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_rd_ok == group_rd_expect && group_wr_ok == group_wr_expect);
 
   // EVENT COPY OF THE ISSUE REGISTERS
   logic       [COL_SLOTS-1:0] dram_expect;
@@ -503,7 +567,9 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .col_issue_q      (col_issue_q),
     .row_issue_q      (row_issue_q),
     .col_bank_q       (u_issue_decode.col_bank_q),
-    .col_group_q      (u_issue_decode.col_group_q),
+    .col_ap_q         (u_issue_decode.col_ap_q),
+    .group_rd_ok      (u_issue_decode.group_rd_ok),
+    .group_wr_ok      (u_issue_decode.group_wr_ok),
     .row_settle_q     (u_issue_decode.row_settle_q),
     .activate_q       (u_issue_decode.activate_q),
     .event_act_q      (u_issue_decode.event_act_q),
@@ -517,8 +583,14 @@ bind sbm_scheduler sbm_scheduler_chk #(
     .event_bank_q     (u_issue_decode.event_bank_q),
     .event_dram_q     (u_issue_decode.event_dram_q),
     .pwr_pc_ctrl      (pwr_pc_ctrl),
+    .rq_taken         (rq_taken),
+    .wq_taken         (wq_taken),
     .tag_credit_q     (tag_credit_q),
     .fwd_credit_q     (fwd_credit_q),
+    .tag_ok1          (tag_ok1),
+    .tag_ok2          (tag_ok2),
+    .fwd_ok1          (fwd_ok1),
+    .fwd_ok2          (fwd_ok2),
     .fire_write       (fire_write),
     .col_s1_fwd0      (fwd_s1[0]),
     .col_s1_fwd1      (fwd_s1[1]),

@@ -10,6 +10,7 @@ rtl/sbm_refresh.sv
 rtl/sbm_rh_tracker.sv
 rtl/sbm_sched_batch.sv
 rtl/sbm_sched_col_pick.sv
+rtl/sbm_sched_held.sv
 rtl/sbm_sched_issue_pipe.sv
 rtl/sbm_sched_issue_decode.sv
 rtl/sbm_scheduler.sv
