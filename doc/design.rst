@@ -29,6 +29,7 @@ Unit                        Instances  Owns
 ``sbm_scheduler``           2          Row pick, refresh and close commands, issue registers
 ``sbm_sched_batch``         2          Batch direction and ends, RAW waits
 ``sbm_sched_col_pick``      2          Column search, 16 (bank group, port) searches and two picks
+``sbm_sched_held``          2          View positions of the entries in the issue registers
 ``sbm_sched_issue_pipe``    2          Command delay, read issue and write-data pipeline
 ``sbm_sched_issue_decode``  2          Decoded issue registers, bank readiness, counter events
 ``sbm_refresh``             2          Per-bank and all-bank refresh, debt, pull-in
@@ -291,7 +292,7 @@ the commands and the payload read follow the issue registers (see Command path).
 Every unit sees a command one cycle after its search, so the search corrects its registered inputs
 with the issue registers:
 
-- entries held in the issue registers are left out by pointer,
+- entries held in the issue registers are left out by their position in the view,
 - a bank given an ACT takes no column, ACT, PRE or refresh in the next search,
 - a bank given a PRE, a column with auto-precharge, a REFPB, or every bank after PREA or REFAB, takes
   no column, ACT, PRE or refresh,
@@ -317,13 +318,24 @@ unissued write count and the write tags that reads wait on. It forms the batch e
 and two picks of the current search from registered state, and the pick count of the column
 search selects one of them at the end of the cycle.
 
-The correction for the banks sits in ``sbm_sched_issue_decode``. The bank and bank group of each
-column pick, and the banks that the row pick settles, are decoded from the search and registered
-beside the issue registers, so the correction starts from one-hot flops. The unit also registers
-the timing flags and forms the column, ACT, refresh and PRE readiness of every bank for the next
-search. The counter events (activates, page hits and busy data phases) come from a second decoded
-copy of the picks, which keeps that load off the issue registers. The scheduler keeps the pointer
-and credit corrections, the refresh and close commands and the row search.
+The entries held in the issue registers are found by position rather than by a pointer compare
+with the issue registers, which would put the fan-out of the issue registers in front of every
+search cell. ``sbm_sched_held`` registers the view position of each pick and moves it down as the
+queue compacts, from the issued marks of the same view that the queue compacts by. A pick is never
+an issued entry, and the entries pushed in its cycle land above every valid position, so the
+registered mask names exactly the entries whose pointers the issue registers hold. The scheduler
+checker asserts that equality on every valid entry.
+
+The correction for the banks sits in ``sbm_sched_issue_decode``. The bank of each column pick,
+alone and with auto-precharge, and the banks that the row pick settles, are decoded from the search
+and registered beside the issue registers, so the correction starts from one-hot flops. The column
+readiness of each bank group under tCCD, tWTR and tRTW to the issue registers is registered from
+the search in the same way. The unit also registers the other timing flags and forms the column,
+ACT, refresh and PRE readiness of every bank for the next search. The counter events (activates,
+page hits and busy data phases) come from a second decoded copy of the picks, which keeps that load
+off the issue registers. The scheduler keeps the credit corrections, whose flags it registers from
+the next count for each number of reads the search can pick, the refresh and close commands and
+the row search.
 
 Command path
 ~~~~~~~~~~~~
