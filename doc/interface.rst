@@ -486,8 +486,11 @@ from each pseudo-channel. A port has at most 32 read beats (four bursts) outstan
 We measured the candidates below with the workloads of section Performance targets unchanged. Each
 was written into MAP_SEL, MAP_HASH and MAP_CTRL before initialization by options of the top-level
 harness (``+map_sel``, ``+map_hash`` and ``+map_ctrl``), and ran in ``perf_stream``,
-``perf_locality`` and ``perf_random`` on seed 1, with the harness that ``make test`` builds. Every
-candidate keeps pc at a[0] and the row at a[24:10]:
+``perf_locality`` and ``perf_random`` on seed 1, with the harness that ``make test`` builds. These
+runs, and those of the folds and of map 9 below, were made on an earlier tree, before the refresh
+target passed over wanted banks and with a window a few cycles from the one now used, so they
+compare with each other rather than with the per-seed figures further down. Every candidate keeps
+pc at a[0] and the row at a[24:10]:
 
 ===  =====================================================================================
 Map  Column, bank group and bank selects
@@ -583,50 +586,83 @@ Without any hash, streams whose bases differ only in row bits use the same banks
 and conflict at every step, which is the case the hash exists for. The default is therefore map 8
 with the mask 0x7FFF on ba[1] alone. It puts streams whose rows differ in an odd number of bits in
 different banks and leaves the bank groups of every stream in their fixed order. It meets targets
-2 and 3 on seed 1, and target 1 on 63 of its 65 seeds (below). Hashing both bank bits (``ba``) met
+2 and 3 on seed 1, and target 1 at the default start of each of its 65 seeds, but not at every
+start (below). Hashing both bank bits (``ba``) met
 target 1 on seeds 1 and 3 but not on seed 2, and the full hash costs 19 points. Traffic of many
 streams from row-aligned bases can take the full hash at that cost.
 
 Target 1 is measured on seeds 1 to 64 and 88498. ``make regress`` runs ``perf_stream`` on each of
-them with the default map, and ``python3 dv/run_tests.py --only perf_stream --seeds 1-64 --jobs 3``
-runs the first 64 alone. Busy is the share of DFI data phases, columns are per pseudo-channel and
-cycle (the lower of the two), and the latency is the loaded mean from AR to R in cycles:
+them at its default start, where the first AR handshake falls in the cycle after the STATUS read that
+first returns INIT_DONE. The harness polls STATUS every 10 cycles, so that handshake comes k = 2 to
+11 cycles after the cycle that holds T0 (section Refresh), and the table gives k for each seed.
+Busy is the share of DFI data phases, columns are per pseudo-channel and cycle (the lower of the
+two), and the latency is the loaded mean from AR to R in cycles:
 
-=====  ======  =======  =======  =====  ======  =======  =======  =====  ======  =======  =======
-Seed   Busy    Columns  Latency  Seed   Busy    Columns  Latency  Seed   Busy    Columns  Latency
-=====  ======  =======  =======  =====  ======  =======  =======  =====  ======  =======  =======
-1      89.78%  1.796    30.9     23     92.20%  1.844    30.1     45     89.95%  1.799    30.9
-2      93.31%  1.866    29.6     24     87.94%  1.759    31.7     46     92.31%  1.846    30.0
-3      92.60%  1.852    29.9     25     89.51%  1.790    31.1     47     87.50%  1.750    31.8
-4      91.90%  1.838    30.2     26     87.37%  1.747    31.9     48     92.39%  1.848    30.0
-5      93.64%  1.873    29.6     27     89.10%  1.782    31.2     49     90.44%  1.809    30.7
-6      90.27%  1.805    30.8     28     88.42%  1.768    31.5     50     90.83%  1.816    30.5
-7      90.15%  1.803    30.8     29     89.36%  1.787    31.1     51     84.67%  1.694    33.0
-8      89.55%  1.791    31.0     30     88.27%  1.765    31.5     52     89.68%  1.793    31.0
-9      86.57%  1.731    32.2     31     87.91%  1.758    31.7     53     89.54%  1.791    31.1
-10     90.48%  1.809    30.7     32     87.46%  1.749    31.8     54     89.94%  1.799    30.9
-11     84.86%  1.697    33.0     33     87.71%  1.754    31.8     55     90.57%  1.811    30.7
-12     87.83%  1.756    31.7     34     90.78%  1.815    30.6     56     90.79%  1.816    30.6
-13     85.87%  1.718    32.5     35     87.52%  1.750    31.8     57     86.07%  1.721    32.4
-14     92.18%  1.844    30.1     36     91.29%  1.826    30.4     58     88.68%  1.774    31.4
-15     91.43%  1.829    30.4     37     90.96%  1.819    30.5     59     88.46%  1.769    31.4
-16     91.37%  1.827    30.4     38     90.78%  1.815    30.6     60     87.79%  1.756    31.7
-17     89.14%  1.783    31.2     39     92.34%  1.846    30.0     61     87.12%  1.742    32.0
-18     90.27%  1.805    30.8     40     92.62%  1.852    29.9     62     89.68%  1.793    31.0
-19     88.41%  1.768    31.5     41     87.56%  1.751    31.9     63     88.18%  1.764    31.5
-20     87.62%  1.752    31.8     42     90.01%  1.800    30.9     64     91.87%  1.837    30.2
-21     90.91%  1.818    30.5     43     85.61%  1.712    32.6     88498  87.51%  1.750    31.8
-22     87.36%  1.747    31.9     44     86.95%  1.739    32.1
-=====  ======  =======  =======  =====  ======  =======  =======  =====  ======  =======  =======
+=====  ==  ======  =======  =======  =====  ==  ======  =======  =======  =====  ==  ======  =======  =======
+Seed   k   Busy    Columns  Latency  Seed   k   Busy    Columns  Latency  Seed   k   Busy    Columns  Latency
+=====  ==  ======  =======  =======  =====  ==  ======  =======  =======  =====  ==  ======  =======  =======
+1      4   90.14%  1.803    30.8     23     5   91.74%  1.835    30.2     45     10  89.05%  1.782    31.3
+2      3   91.50%  1.830    30.3     24     5   86.92%  1.738    32.1     46     8   91.73%  1.835    30.3
+3      7   90.65%  1.813    30.6     25     2   90.11%  1.802    30.8     47     6   91.80%  1.835    30.2
+4      2   86.78%  1.736    32.1     26     10  92.45%  1.849    30.0     48     8   88.99%  1.780    31.3
+5      6   91.46%  1.828    30.3     27     8   92.08%  1.842    30.1     49     5   92.92%  1.858    29.8
+6      10  90.32%  1.806    30.7     28     3   86.42%  1.728    32.3     50     8   87.11%  1.742    32.0
+7      6   87.43%  1.749    31.9     29     7   87.99%  1.760    31.6     51     3   90.22%  1.804    30.8
+8      6   93.52%  1.870    29.6     30     4   90.44%  1.809    30.7     52     9   89.46%  1.789    31.0
+9      6   87.98%  1.760    31.7     31     4   88.82%  1.776    31.4     53     2   88.65%  1.773    31.4
+10     11  92.56%  1.851    29.9     32     9   86.91%  1.738    32.1     54     9   88.05%  1.761    31.6
+11     4   86.57%  1.731    32.3     33     5   90.24%  1.805    30.8     55     7   92.35%  1.847    30.0
+12     11  90.46%  1.809    30.7     34     6   93.42%  1.868    29.6     56     3   87.69%  1.754    31.8
+13     11  89.57%  1.791    31.0     35     10  86.40%  1.728    32.3     57     2   89.24%  1.785    31.2
+14     11  87.05%  1.741    32.0     36     7   91.47%  1.829    30.3     58     6   90.01%  1.800    30.9
+15     11  90.04%  1.801    30.8     37     5   92.57%  1.851    30.0     59     10  92.70%  1.854    30.0
+16     11  90.01%  1.800    30.9     38     2   89.71%  1.794    31.0     60     3   88.86%  1.777    31.3
+17     6   90.49%  1.810    30.7     39     10  91.61%  1.832    30.3     61     5   91.55%  1.831    30.3
+18     8   90.51%  1.810    30.7     40     6   93.03%  1.860    29.8     62     3   88.73%  1.775    31.4
+19     7   92.21%  1.844    30.1     41     3   86.58%  1.732    32.2     63     2   87.44%  1.749    31.8
+20     4   88.24%  1.765    31.5     42     8   92.39%  1.848    30.0     64     11  88.58%  1.771    31.4
+21     4   89.16%  1.783    31.2     43     8   88.02%  1.760    31.6     88498  2   89.74%  1.795    31.0
+22     7   90.13%  1.802    30.8     44     6   86.81%  1.736    32.1
+=====  ==  ======  =======  =======  =====  ==  ======  =======  =======  =====  ==  ======  =======  =======
 
-Seeds 11 and 51 miss target 1, at 84.86% and 84.67%. Over the 65 seeds the share ranges from 84.67%
-to 93.64%, with a median of 89.55%. In both misses two ports have bases that agree in byte address
-bits [14:12] and rows of equal parity. These two streams then use one bank with different rows at
-every step, their bank group often holds the only ready reads, and tCCD_L leaves 9.3% and 9.5% of
-the phases of PC0 idle (6.7% on seed 1). The 26 seeds with such a pair have a median of 88.06%,
-against 89.78% for the other 39.
+At the default start every seed meets target 1 and 1.7 columns, with 86.40% to 93.52% (median
+90.01%) and 1.728 to 1.870 columns. The figure depends on the start as much as on the seed.
+``make perf-starts`` runs each seed with its first AR handshake in each of the 16 consecutive cycles
+from its default start, k to k + 15, and prints the spread per seed and over all 1,040 runs. It
+takes about 7.5 hours of CPU and runs outside CI:
 
-The two folds from the upper row bits and map 9 ran on the same seeds with the same options:
+==============================  ======  ======  =======  ============
+Measure, 1,040 runs             Lowest  Median  Highest  Runs below
+==============================  ======  ======  =======  ============
+DFI data phases busy            83.15%  90.68%  95.36%   9 below 85%
+Columns per pseudo-channel      1.663   1.813   1.907    9 below 1.7
+==============================  ======  ======  =======  ============
+
+Nine runs miss target 1, at 83.15% to 84.66%, each also below 1.7 columns: seed 1 at k = 11, 4 at
+15, 14 at 18, 34 at 14, 35 at 23, 43 at 19, 45 at 11 and 24, and 53 at 8. ``make regress`` runs
+them as known issues. ``make test`` runs seed 27 at k = 37, 38 at 36, 51 at 37 and 88498 at 24, the
+starts at which the target was first found missed (76.81% to 83.13% on the tree before the refresh
+steering), and they give 92.37%, 88.40%, 91.75% and 89.80%.
+
+The start moves the traffic against the refresh schedule. A REFPB to a bank that a stream is about
+to use holds that stream for about tRFCpb and shifts it against the other three, and nothing pulls
+the streams back into step. Where two streams come to share one bank with different rows, or three
+one bank group, tCCD_L and tRCD take the phases. In two runs of seed 27 before the refresh steering,
+at 84.96% and 92.27%, two streams shared a bank 17.1% and 1.6% of the time and three shared a bank
+group 8.4% and 1.5% of the time, with about the same number of refreshes that delayed an ACT. With
+tREFI raised to 65,535 the same seed gave 96.72% to 99.26% over eight starts. The refresh target now
+passes over banks that a queued request or a pending beat wants (section Refresh). Over the first
+seven starts of every seed and the eighth of seeds 1 to 17 (472 runs) this raised the lowest share
+from 76.14% to 83.21% and the median from 89.66% to 90.44%, and cut the misses from 30 to 4. Most
+refreshes that stall a stream still cannot be steered, because its next burst has not reached the
+controller when the target is chosen.
+
+On the earlier tree the default map missed target 1 on seeds 11 and 51 at its default start. In
+both, two ports have bases that agree in byte address bits [14:12] and rows of equal parity, so
+these two streams use one bank with different rows at every step. The 26 seeds with such a pair had
+a median of 88.06%, against 89.78% for the other 39.
+
+The two folds from the upper row bits and map 9 ran on the same seeds on the earlier tree:
 
 =========================  ======  ======  =======  ===============================
 Map and hash               Lowest  Median  Highest  Seeds below 85%
@@ -2326,27 +2362,28 @@ R carries one beat per cycle, so the mean beat of an unloaded 256-byte burst tra
 by 3.5 cycles. That leaves about 33.5 - 14 - 3.5 = 16 cycles for every wait in the ports, the
 queues, the DRAM and on R, while the data bus and each port's R channel are 85% busy.
 
-Measured by ``perf_stream`` in ``make test`` (seed 1, default map), with the page-match lookahead,
-the two-beat splitter, the direct command path and the return cut-through:
+Measured by ``perf_stream`` in ``make test`` (seed 1, default map, first AR handshake 4 cycles after
+the cycle that holds T0), with the page-match lookahead, the two-beat splitter, the direct command
+path and the return cut-through:
 
 =======================================================  ====================================
 Measure                                                  Value
 =======================================================  ====================================
 Unloaded page-miss read, AR to R (AR to RD)              19 cycles (11)
 Unloaded page-hit read, AR to R (AR to RD)               14 cycles (6)
-Loaded mean over the window                              30.9 cycles, 71,841 beats
-Beats per port before the queue, queued, after RD        6.7, 7.4, 13.6
-DFI data phases busy                                     89.78%
-Column commands per pseudo-channel per cycle             1.796 (PC0 and PC1)
-Activates, and those that reopen the last closed row     3,890 and 1,557 (18.5 columns per ACT)
-Reopening activates inside a pair of bursts, across      901, 657
+Loaded mean over the window                              30.8 cycles, 72,114 beats
+Beats per port before the queue, queued, after RD        6.8, 7.2, 13.8
+DFI data phases busy                                     90.14%
+Column commands per pseudo-channel per cycle             1.803 (PC0 and PC1)
+Activates, and those that reopen the last closed row     3,801 and 1,425 (19.0 columns per ACT)
+Reopening activates inside a pair of bursts, across      825, 600
 PREs from expired holds (CNT_HOLD_PRE)                   0
 =======================================================  ====================================
 
 Release 1.0 measured 67.59%, a loaded mean of 42.3 cycles and 7,200 reopening activates of 10,274.
 The unloaded page hit is 8 cycles shorter. With the previous default map (map 1 of section Choice of
 the default map) the same RTL measured 80.24% and a loaded mean of 35.0 cycles, 1.5 cycles over the
-budget. The loaded mean is now 2.6 cycles under it.
+budget. The loaded mean is now 2.7 cycles under it.
 
 Idle data phases
 ~~~~~~~~~~~~~~~~
@@ -2370,22 +2407,22 @@ and cycle, one per pseudo-channel. The causes are tested in this order:
 =========================  ==========  ==========
 Cause (share of phases)    PC0         PC1
 =========================  ==========  ==========
-No read queued             0.00%       0.00%
+No read queued             0.01%       0.00%
 Write or turnaround        0.00%       0.00%
-Refresh                    0.01%       0.00%
-Bank not open              0.41%       0.29%
-Bank in tRCD               2.23%       2.04%
-tCCD_L, one bank group     6.70%       6.59%
-Two reads from one port    0.01%       0.00%
-Ready, not issued          0.83%       1.30%
+Refresh                    0.00%       0.01%
+Bank not open              0.35%       0.29%
+Bank in tRCD               1.85%       1.99%
+tCCD_L, one bank group     6.82%       6.37%
+Two reads from one port    0.03%       0.00%
+Ready, not issued          0.80%       1.20%
 =========================  ==========  ==========
 
-Seed 1 gives 89.78%. Under the default map a port stays on one page per pseudo-channel for
-eight bursts, and the lookahead keeps that page open between them, so only 1,557 of the 3,890
+Seed 1 gives 90.14%. Under the default map a port stays on one page per pseudo-channel for
+eight bursts, and the lookahead keeps that page open between them, so only 1,425 of the 3,801
 activates reopen the row last closed in their bank. The largest cause left is tCCD_L: two ports
 whose streams are in one bank group of a pseudo-channel share its one column per cycle until one of
-them moves on. The figures of the previous default map, of the other maps tried and of the other
-seeds, two of which miss target 1, are in section Choice of the default map.
+them moves on. The figures of the previous default map, of the other maps tried, of the other
+seeds and of other start cycles are in section Choice of the default map.
 
 Read latency bound
 ------------------
