@@ -1289,8 +1289,9 @@ Refresh is scheduled per pseudo-channel. REFRESH.ALL_BANK selects the mode.
 
 - Per-bank mode (default). The pseudo-channel owes one REFPB every I = tREFI/16 CK. REFPBs come
   in rounds of 16, in which every bank is refreshed exactly once, in any order. The controller steers
-  to banks with no queued hits, and first to banks that no request wants. A new round starts at
-  every T0 (below), and refreshes issued before it do not count toward it.
+  to banks with no queued hits, and first to banks that no request wants and no read stream is
+  about to enter. A new round starts at every T0 (below), and refreshes issued before it do not
+  count toward it.
 - All-bank mode. The pseudo-channel owes one REFAB every tREFI CK. Both pseudo-channels refresh in
   the same cycle (PC0 at phase 0 and PC1 at phase 2), so one pseudo-channel does not stall ports that
   the other could serve.
@@ -1320,18 +1321,34 @@ In per-bank mode the target is a bank still owed in the round. We call a bank bu
 Refreshing after a REFPB or RFM, or owes a mitigation (see Row-hammer protection). A request wants
 bank b while it is queued for b and still needs its column there (a forwarded read or a write that
 may complete without a DRAM access does not), or while it is a pending beat to b (see Page policy),
-whatever its row. The target is taken from the first of these groups that holds a bank of the
-round:
+whatever its row. Each AXI port also names the bank that its read stream enters next. The page span of the map is
+2^s blocks, where s is the number of low block-address bits, from a[0] up, that the map gives to pc
+and column (s = 6 with the default map, a span of 2 KB). For each read burst accepted without a
+decode error, with block address a, the port decodes a + 2^s through the address map, hash
+included. A stream of consecutive addresses leaves its page for that bank. The bank is ahead of the
+port in the pseudo-channel of the decoded address, or in both pseudo-channels when the pc select is
+below s, from the second cycle after the AR handshake until the next accepted burst, or until the
+port holds no read beat, neither to split nor to return. A port names one bank at a time. Write
+bursts name none.
 
-1. banks that are not busy, have no queued hits and are wanted by no request,
-2. banks that are not busy and have no queued hits,
-3. for an urgent refresh, banks that are not busy, and below the urgent level, banks without queued
+The target is taken from the first of these groups that holds a bank of the round:
+
+1. banks that are not busy, have no queued hits, are wanted by no request and are ahead of no port,
+2. banks that are not busy, have no queued hits and are wanted by no request,
+3. banks that are not busy and have no queued hits,
+4. for an urgent refresh, banks that are not busy, and below the urgent level, banks without queued
    hits,
-4. the other group of step 3,
-5. every bank of the round.
+5. the other group of step 4,
+6. every bank of the round.
 
-Group 1 keeps a refresh off a bank that a queued miss or a beat on its way to the queue is about to
-open, where the REFPB would hold the request for tRFCpb.
+Group 2 keeps a refresh off a bank that a queued miss or a beat on its way to the queue is about to
+open, where the REFPB would hold the request for tRFCpb. Group 1 also keeps it off the bank that a
+stream enters next, whose first request reaches the queue only when the port's earlier bursts have
+left room for it. With the default timing set and a port that keeps four bursts outstanding, that
+is about 40 cycles before the stream needs the bank, while tRFCpb is 57.5 cycles. A refresh that
+holds a stream shifts it against the other streams, and two streams that come to share one bank
+with different rows then stay in step and slow each other down (section Choice of the default
+map).
 
 A due refresh thus waits for a busy bank rather than close a bank with hits, and an urgent refresh
 does the reverse. An urgent target stays the target until its REFPB issues.

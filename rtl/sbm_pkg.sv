@@ -262,6 +262,12 @@ package sbm_pkg;
   localparam int unsigned PORT_PEND_TAGS = 4;  // per port, pseudo-channel and direction
   localparam int unsigned PEND_TAGS = NUM_PORTS * PORT_PEND_TAGS;  // per pseudo-channel and direction
 
+  // Bank that a port's read stream enters next, one page span after its last burst
+  typedef struct packed {
+    logic [NUM_PC-1:0] pc;  // pseudo-channels it applies to, none when clear
+    bank_t             bank;  // after the bank hash
+  } rd_ahead_t;
+
   // Registered column pick of one slot: the command of the issue stage
   typedef struct packed {
     logic valid;  // a DRAM column or a forwarded read
