@@ -11,6 +11,7 @@ module sbm_refresh
     /* verilator lint_on UNUSEDSIGNAL */
     input  bank_mask_t   policy_bank_hit,     // banks with queued hits
     input  bank_mask_t   policy_bank_wanted,  // banks with any queued request or pending beat
+    input  bank_mask_t   port_bank_ahead,     // banks that read streams enter next
     input  logic         sched_idle,          // no queued request
     input  bank_mask_t   timing_refreshing,   // after REFPB or RFM
     input  bank_mask_t   rh_owed,             // mitigation owed, RFM to follow
@@ -112,10 +113,11 @@ module sbm_refresh
 
   // TARGET BANK
   // Prefer banks of the round that are not busy (Refreshing, owing an RFM or refreshed by the
-  // issue register) and have no queued hits, and among them those that no queued request or pending
-  // beat wants. An urgent refresh passes over busy banks before banks
-  // with hits, because an RFM could hold its bank past the limit. An urgent target is held until a
-  // refresh issues, so that the bank it disables can drain and close.
+  // issue register) and have no queued hits. Among them, those that no queued request or pending
+  // beat wants come first, and of these the banks that no read stream enters next. An urgent
+  // refresh passes over busy banks before banks with hits, because an RFM could hold its bank past
+  // the limit. An urgent target is held until a refresh issues, so that the bank it disables can
+  // drain and close.
   logic       urgent_q;
   logic       urgent_d;
   bank_t      target_q;
@@ -132,19 +134,22 @@ module sbm_refresh
   endfunction
 
   function automatic bank_mask_t choose_mask(input bank_mask_t done, input bank_mask_t hit,
-                                             input bank_mask_t wanted, input bank_mask_t busy,
-                                             input logic urgent);
+                                             input bank_mask_t wanted, input bank_mask_t ahead,
+                                             input bank_mask_t busy, input logic urgent);
     bank_mask_t left;
     bank_mask_t ready;
     bank_mask_t quiet;
+    bank_mask_t unwanted;
     bank_mask_t first;
     bank_mask_t second;
-    left   = ~done;
-    ready  = left & ~busy;
-    quiet  = left & ~hit;
-    first  = urgent ? ready : quiet;
-    second = urgent ? quiet : ready;
-    if ((ready & quiet & ~wanted) != '0) return lowest_bank(ready & quiet & ~wanted);
+    left     = ~done;
+    ready    = left & ~busy;
+    quiet    = left & ~hit;
+    unwanted = ready & quiet & ~wanted;
+    first    = urgent ? ready : quiet;
+    second   = urgent ? quiet : ready;
+    if ((unwanted & ~ahead) != '0) return lowest_bank(unwanted & ~ahead);
+    if (unwanted != '0) return lowest_bank(unwanted);
     if ((ready & quiet) != '0) return lowest_bank(ready & quiet);
     if (first != '0) return lowest_bank(first);
     if (second != '0) return lowest_bank(second);
@@ -164,7 +169,8 @@ module sbm_refresh
     if (urgent_q && !issued && !restart) begin
       target_mask_d = target_mask_q;
     end else begin
-      target_mask_d = choose_mask(done_d, policy_bank_hit, policy_bank_wanted, busy_mask, urgent_d);
+      target_mask_d = choose_mask(done_d, policy_bank_hit, policy_bank_wanted, port_bank_ahead,
+                                  busy_mask, urgent_d);
     end
   end
 

@@ -55,6 +55,7 @@ module tb_pc;
       .wr_insert       (wr_insert),
       .rd_pend_tag     ('0),
       .wr_pend_tag     ('0),
+      .rd_ahead_mask   ('0),
       .pc_queue_credit (pc_queue_credit),
       .pc_row_cmd      (pc_row_cmd),
       .pc_col_cmd      (pc_col_cmd),

@@ -62,6 +62,7 @@ module pc_timing_agent
       .wr_insert        (wr_insert),
       .rd_pend_tag      ('0),
       .wr_pend_tag      ('0),
+      .rd_ahead_mask    ('0),
       .pc_queue_credit  (pc_queue_credit),
       .pc_row_cmd       (pc_row_cmd),
       .pc_col_cmd       (pc_col_cmd),

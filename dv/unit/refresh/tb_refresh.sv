@@ -26,6 +26,7 @@ module tb_refresh;
       .sched_row_issue(row_issue),
       .policy_bank_hit(bank_hit),
       .policy_bank_wanted(bank_wanted),
+      .port_bank_ahead('0),
       .sched_idle     (idle),
       .timing_refreshing(bank_refreshing),
       .rh_owed          (owed),
