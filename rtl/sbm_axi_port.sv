@@ -64,6 +64,7 @@ module sbm_axi_port
     input  logic       [ AXI_DATA_W-1:0]                     rr_port_read_data,
     output pend_tag_t  [     NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_rd_pend_tag,
     output pend_tag_t  [     NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_wr_pend_tag,
+    output rd_ahead_t                                        port_rd_ahead,
     output logic                                             port_active
 );
 
@@ -661,6 +662,98 @@ module sbm_axi_port
       .axi_rlast         (axi_rlast),
       .rd_active         (rd_active)
   );
+
+  // BANK AHEAD OF THE READ STREAM
+  // A read stream of consecutive addresses enters the bank of block a + 2^s next, where a is the
+  // block of its last burst and the low s block bits all go to pc or a column. The AR address is
+  // taken from a register, so the sum and the decode have a cycle of their own and stay off the AR
+  // input path.
+  localparam int unsigned SPAN_MAX = COL_W + 1;  // pc and every column bit
+
+  logic       [               SPAN_MAX-1:0] low_bit;  // block bit that goes to pc or a column
+  logic       [               SPAN_MAX-1:0] in_span;  // this bit and every bit below it do
+  logic       [               SPAN_MAX-1:0] pc_bit;
+  logic       [                 SPAN_MAX:0] span_step_q;  // 2^s
+  logic                                     span_pc_low_q;  // pc select below s
+  logic                                     ar_handshake;
+  logic                                     ahead_load_q;
+  logic       [AXI_ADDR_W-1:BLOCK_OFFSET_W] ahead_addr_q;
+  logic       [AXI_ADDR_W-1:BLOCK_OFFSET_W] ahead_next;
+  /* verilator lint_off UNUSEDSIGNAL */  // bank and pc only
+  dram_addr_t                               ahead_dram_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     ahead_decerr;
+  logic                                     ahead_valid_q;
+  logic                                     ahead_named;
+  logic                                     rd_idle;
+
+  // Page span of the map
+  always_comb begin
+    logic run;
+    run = 1'b1;
+    for (int i = 0; i < SPAN_MAX; i++) begin
+      pc_bit[i]  = (cfg.map.sel.pc == MAP_SEL_W'(i));
+      low_bit[i] = pc_bit[i];
+      for (int j = 0; j < COL_W; j++) begin
+        if (cfg.map.sel.col[j] == MAP_SEL_W'(i)) low_bit[i] = 1'b1;
+      end
+      run = run && low_bit[i];
+      in_span[i] = run;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_step_q   <= '0;
+      span_pc_low_q <= 1'b0;
+    end else begin
+      span_step_q   <= {in_span, 1'b1} & ~{1'b0, in_span};
+      span_pc_low_q <= |(pc_bit & in_span);
+    end
+  end
+
+  // Next page of the last burst
+  assign ar_handshake = axi_arvalid && axi_arready;
+
+  always_ff @(posedge clk) begin
+    if (ar_handshake) ahead_addr_q <= axi_araddr[AXI_ADDR_W-1:BLOCK_OFFSET_W];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ahead_load_q <= 1'b0;
+    else ahead_load_q <= ar_handshake;
+  end
+
+  // The sum wraps inside the 1 GiB of block address bits, and bits [31:30] keep the burst's own
+  // decode error.
+  assign ahead_next = {
+    ahead_addr_q[AXI_ADDR_W-1:CAPACITY_ADDR_W],
+    ahead_addr_q[CAPACITY_ADDR_W-1:BLOCK_OFFSET_W] + BLOCK_ADDR_W'(span_step_q)
+  };
+
+  sbm_addr_map u_ahead_map (
+      .clk          (clk),
+      .cfg_map      (cfg.map),
+      .map_enable   (ahead_load_q),
+      .map_addr     (ahead_next),
+      .map_dram_addr(ahead_dram_addr),
+      .map_decerr   (ahead_decerr)
+  );
+
+  // Held until the next burst replaces it, or until no read beat is left to split or return
+  assign rd_idle = !rd_split_active && !rd_active && !axi_rvalid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ahead_valid_q <= 1'b0;
+    else if (ahead_load_q) ahead_valid_q <= 1'b1;
+    else if (rd_idle) ahead_valid_q <= 1'b0;
+  end
+
+  // The map register has no reset, so its fields are masked while no bank is named
+  assign ahead_named = ahead_valid_q && !ahead_decerr;
+  assign port_rd_ahead.pc = !ahead_named ? '0 :
+      span_pc_low_q ? '1 : NUM_PC'(1) << ahead_dram_addr.pc;
+  assign port_rd_ahead.bank = ahead_named ? ahead_dram_addr.bank : '0;
 
   // WRITE PENDING-PAGE TAGS
   // A beat is tagged from its split until the grant that moves it to an insert lane. The lane

@@ -192,6 +192,7 @@ module sbm_top
   logic       [NUM_PORTS-1:0][AXI_DATA_W-1:0]               rr_port_read_data;
   pend_tag_t  [NUM_PORTS-1:0][   NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_rd_pend_tag;
   pend_tag_t  [NUM_PORTS-1:0][   NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_wr_pend_tag;
+  rd_ahead_t  [NUM_PORTS-1:0]                               port_rd_ahead;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     sbm_axi_port u_axi_port (
@@ -249,8 +250,27 @@ module sbm_top
         .rr_port_read_data  (rr_port_read_data[p]),
         .port_rd_pend_tag   (port_rd_pend_tag[p]),
         .port_wr_pend_tag   (port_wr_pend_tag[p]),
+        .port_rd_ahead      (port_rd_ahead[p]),
         .port_active        (port_active[p])
     );
+  end
+
+  // BANKS AHEAD OF THE READ STREAMS
+  bank_mask_t [NUM_PC-1:0] rd_ahead_mask_d;
+  bank_mask_t [NUM_PC-1:0] rd_ahead_mask_q;
+
+  always_comb begin
+    rd_ahead_mask_d = '0;
+    for (int c = 0; c < NUM_PC; c++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_rd_ahead[p].pc[c]) rd_ahead_mask_d[c][port_rd_ahead[p].bank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) rd_ahead_mask_q <= '0;
+    else rd_ahead_mask_q <= rd_ahead_mask_d;
   end
 
   // PATROL SCRUB
@@ -425,6 +445,7 @@ module sbm_top
         .wr_insert          (wr_insert[c]),
         .rd_pend_tag        (rd_pend_tag),
         .wr_pend_tag        (wr_pend_tag),
+        .rd_ahead_mask      (rd_ahead_mask_q[c]),
         .pc_queue_credit    (pc_queue_credit[c]),
         .pc_row_cmd         (pc_row_cmd[c]),
         .pc_col_cmd         (pc_col_cmd[c]),

@@ -50,6 +50,7 @@ module sbm_axi_port_chk
     input logic                                          port_rr_read_valid,
     input logic       [       PC_W-1:0]                  port_rr_read_pc,
     input logic       [RBUF_SLOT_W-1:0]                  port_rr_read_slot,
+    input rd_ahead_t                                     port_rd_ahead,
     // internal
     input logic       [            2:0]                  aw_pending_q,
     input logic                                          wr_pop,
@@ -132,6 +133,7 @@ module sbm_axi_port_chk
   int unsigned ar_len_q[NUM_IDS][$];
   int unsigned r_beat_count[NUM_IDS];
   logic r_in_burst;
+  int rd_beats_held;  // from AR to R
   logic [AXI_ID_W-1:0] r_burst_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,6 +149,7 @@ module sbm_axi_port_chk
       b_count       <= 0;
       r_in_burst    <= 1'b0;
       r_burst_id    <= '0;
+      rd_beats_held <= 0;
       for (int i = 0; i < NUM_IDS; i++) begin
         ar_len_q[i].delete();
         r_beat_count[i] <= 0;
@@ -190,6 +193,8 @@ module sbm_axi_port_chk
       if (axi_bvalid && axi_bready) b_count <= b_count + 1;
 
       if (axi_arvalid && axi_arready) ar_len_q[axi_arid].push_back(int'(axi_arlen));
+      rd_beats_held <= rd_beats_held + ((axi_arvalid && axi_arready) ? int'(axi_arlen) + 1 : 0) -
+          int'(axi_rvalid && axi_rready);
 
       // R per ID in AR order, no interleaving
       if (axi_rvalid && axi_rready) begin
@@ -236,6 +241,15 @@ module sbm_axi_port_chk
   a_b_after_beats :
   assert property (axi_bvalid |-> b_count < bursts_done)
   else $error("axi_port: B before every beat of its burst was granted");
+
+  // BANK AHEAD
+  a_rd_ahead_fields :
+  assert property (port_rd_ahead.pc == '0 |-> port_rd_ahead.bank == '0)
+  else $error("axi_port: bank %0d ahead in no pseudo-channel", port_rd_ahead.bank);
+
+  a_rd_ahead_idle :
+  assert property (rd_beats_held == 0 |=> port_rd_ahead.pc == '0)
+  else $error("axi_port: bank ahead named with no read beat held");
 
 endmodule
 
