@@ -101,6 +101,38 @@ package axi_model_pkg;
     return addr[31:30] != 2'b00;
   endfunction
 
+  // Page span: the low block bits, from a[0] up, that the map gives to pc or a column
+  function automatic int page_span(input addr_map_t map);
+    int s;
+    bit taken;
+    s = 0;
+    while (s < 25) begin
+      taken = (int'(map.sel.pc) == s);
+      for (int i = 0; i < COL_W; i++) if (int'(map.sel.col[i]) == s) taken = 1;
+      if (!taken) break;
+      s++;
+    end
+    return s;
+  endfunction
+
+  // Bank that a read stream enters after a burst at addr: block a + 2^s through the map, in the
+  // decoded pseudo-channel, or in both when the pc select lies inside the span
+  function automatic rd_ahead_t bank_ahead(input addr_map_t map, input longint unsigned addr);
+    rd_ahead_t       ahead;
+    longint unsigned block;
+    dram_addr_t      d;
+    int              s;
+    ahead = '0;
+    if (decode_error(addr)) return ahead;
+    s = page_span(map);
+    block = ((addr >> 5) + (64'd1 << s)) % (64'd1 << 25);
+    d = map_address(map, block << 5);
+    ahead.bank = d.bank;
+    if (int'(map.sel.pc) < s) ahead.pc = '1;
+    else ahead.pc[d.pc] = 1'b1;
+    return ahead;
+  endfunction
+
   // Read data of a DRAM block: a hash of its address and a salt
   function automatic logic [AXI_DATA_W-1:0] block_data(input dram_addr_t d, input int salt);
     logic [AXI_DATA_W-1:0] data;
@@ -136,6 +168,42 @@ package axi_model_pkg;
     for (int i = 0; i < COL_W; i++) m.sel.col[i] = 5'(order[5+i]);
     for (int i = 0; i < ROW_W; i++) m.sel.row[i] = 5'(order[10+i]);
     m.hash_en = 1'b1;
+    for (int i = 0; i < 4; i++) m.hash_mask[i] = 15'($urandom);
+    return m;
+  endfunction
+
+  // A permutation whose low s bits go to column bits, and to pc as well when pc_inside is set,
+  // with a bank or row bit at bit s
+  function automatic addr_map_t span_map(input int s, input bit pc_inside);
+    addr_map_t m;
+    int field_bit[25];  // 0 pc, 1 to 5 col, 6 and 7 bg, 8 and 9 ba, 10 to 24 row
+    int low[$];
+    int high[$];
+    int bits[$];
+    int at_span;
+    for (int f = 1; f <= COL_W; f++) low.push_back(f);
+    low.shuffle();
+    if (pc_inside) low.insert($urandom_range(s - 1, 0), 0);
+    else high.push_back(0);
+    for (int i = 0; i < low.size(); i++) begin
+      if (i < s) field_bit[low[i]] = i;
+      else high.push_back(low[i]);
+    end
+
+    // Bit s is a bank or row bit, the others take the remaining bits in any order
+    for (int f = 6; f < 25; f++) high.push_back(f);
+    at_span = $urandom_range(24, 6);
+    field_bit[at_span] = s;
+    for (int i = s + 1; i < 25; i++) bits.push_back(i);
+    bits.shuffle();
+    foreach (high[k]) if (high[k] != at_span) field_bit[high[k]] = bits.pop_front();
+
+    m.sel.pc = 5'(field_bit[0]);
+    for (int i = 0; i < COL_W; i++) m.sel.col[i] = 5'(field_bit[1+i]);
+    for (int i = 0; i < BG_W; i++) m.sel.bg[i] = 5'(field_bit[6+i]);
+    for (int i = 0; i < BA_W; i++) m.sel.ba[i] = 5'(field_bit[8+i]);
+    for (int i = 0; i < ROW_W; i++) m.sel.row[i] = 5'(field_bit[10+i]);
+    m.hash_en = 1'($urandom_range(3, 0) != 0);
     for (int i = 0; i < 4; i++) m.hash_mask[i] = 15'($urandom);
     return m;
   endfunction

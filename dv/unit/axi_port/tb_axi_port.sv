@@ -67,6 +67,7 @@ module tb_axi_port;
   logic       [ AXI_DATA_W-1:0]                     rr_port_read_data;
   pend_tag_t  [     NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_rd_pend_tag;
   pend_tag_t  [     NUM_PC-1:0][PORT_PEND_TAGS-1:0] port_wr_pend_tag;
+  rd_ahead_t                                        port_rd_ahead;
   logic                                             port_active;
 
   sbm_axi_port u_dut (
@@ -124,6 +125,7 @@ module tb_axi_port;
       .rr_port_read_data (rr_port_read_data),
       .port_rd_pend_tag  (port_rd_pend_tag),
       .port_wr_pend_tag  (port_wr_pend_tag),
+      .port_rd_ahead     (port_rd_ahead),
       .port_active       (port_active)
   );
 
@@ -680,6 +682,56 @@ module tb_axi_port;
     end
   end
 
+  // BANK AHEAD
+  // Expected from the second cycle after an AR handshake until the next burst replaces it. A port
+  // that holds no read beat, counted from AR to R, names no bank from the next cycle on.
+  rd_ahead_t ahead_expect;
+  rd_ahead_t ahead_loaded;
+  bit        ahead_load;
+  longint    ahead_held_beats;
+  longint    ahead_both_cycles;
+  longint    ahead_one_cycles;
+  longint    ahead_replaced;
+  longint    ahead_decerr_clears;
+  longint    ahead_idle_clears;
+
+  always @(posedge clk) begin
+    rd_ahead_t next;
+    if (!rst_n) begin
+      ahead_expect     = '0;
+      ahead_load       = 0;
+      ahead_held_beats = 0;
+    end else begin
+      check(port_rd_ahead == ahead_expect, $sformatf(
+            "bank ahead pc %b bank %0d, expected pc %b bank %0d",
+            port_rd_ahead.pc,
+            port_rd_ahead.bank,
+            ahead_expect.pc,
+            ahead_expect.bank
+            ));
+      if (ahead_expect.pc == '1) ahead_both_cycles++;
+      else if (ahead_expect.pc != '0) ahead_one_cycles++;
+
+      next = ahead_expect;
+      if (ahead_load) next = ahead_loaded;
+      else if (ahead_held_beats == 0) next = '0;
+      if (ahead_expect.pc != '0 && next.pc == '0) begin
+        if (ahead_load) ahead_decerr_clears++;
+        else ahead_idle_clears++;
+      end else if (ahead_expect.pc != '0 && next != ahead_expect) begin
+        ahead_replaced++;
+      end
+
+      ahead_load = axi_arvalid && axi_arready;
+      if (ahead_load) begin
+        ahead_loaded = bank_ahead(cfg.map, longint'(axi_araddr));
+        ahead_held_beats += longint'(axi_arlen) + 1;
+      end
+      if (axi_rvalid && axi_rready) ahead_held_beats--;
+      ahead_expect = next;
+    end
+  end
+
   // RESPONSE CHECKS
   int reserve_index;
   int overtakes;  // bursts that started on R ahead of an older burst of another ID
@@ -1092,6 +1144,37 @@ module tb_axi_port;
     drain("after reset");
   endtask
 
+  // Streams of 256-byte reads under maps of every page span, with the pc select inside and above
+  // the span. Some streams meet a DECERR burst, and each map ends with the port idle.
+  task automatic ahead_phase();
+    int spans[9] = '{0, 1, 1, 2, 3, 4, 5, 5, 6};
+    bit pc_inside[9] = '{0, 0, 1, 0, 1, 0, 0, 1, 1};
+    ax_item_t ax;
+    logic [AXI_ADDR_W-1:0] base;
+    set_knobs(90, 60, 60, 20, 80);
+    foreach (spans[m]) begin
+      cfg.map = span_map(spans[m], pc_inside[m]);
+      check(page_span(cfg.map) == spans[m], $sformatf(
+            "map drawn with a span of %0d blocks has %0d", 1 << spans[m], 1 << page_span(cfg.map)));
+      repeat (2) @(posedge clk);
+      for (int stream = 0; stream < 3; stream++) begin
+        base = 32'($urandom_range(32'h3FFF_F, 0)) << 12;
+        for (int n = 0; n < 24; n++) begin
+          ax.id = AXI_ID_W'(n % 4);
+          ax.qos = '0;
+          ax.size = 3'd5;
+          ax.burst = AXI_BURST_INCR;
+          ax.len = 8'd7;
+          ax.addr = base + 32'(n * 256);
+          if (n == 12 && stream == 1) ax.addr[31:30] = 2'($urandom_range(3, 1));
+          if (chance(10)) queue_read(random_burst(8, 15));
+          queue_read(ax);
+        end
+        if (stream != 0) drain("bank ahead");
+      end
+    end
+  endtask
+
   // Four-beat bursts with WLAST on beats 0 and 3, on every beat and on none, all strobes set. They
   // run back to back, then one AW at a time while the W beats of the later bursts wait.
   function automatic ax_item_t four_beat_burst(input int n);
@@ -1180,6 +1263,11 @@ module tb_axi_port;
     wr_rest_tags = 0;
     rd_staged_tags = 0;
     wr_staged_tags = 0;
+    ahead_both_cycles = 0;
+    ahead_one_cycles = 0;
+    ahead_replaced = 0;
+    ahead_decerr_clears = 0;
+    ahead_idle_clears = 0;
     w_taken = 0;
     b_taken = 0;
     aw_allow = -1;
@@ -1216,6 +1304,7 @@ module tb_axi_port;
     throughput_phase(0);
     split_rate_phase();
     same_id_stream_phase(AXI_ID_W'($urandom));
+    ahead_phase();
 
     // A random map with the bank hash
     cfg.map = random_map();
@@ -1239,6 +1328,14 @@ module tb_axi_port;
     $display("tags: read %0d staged, %0d rest; write %0d staged, %0d rest", rd_staged_tags,
              rd_rest_tags, wr_staged_tags, wr_rest_tags);
     check(rd_rest_tags > 1000 && wr_rest_tags > 1000, "too few rest-of-burst tags");
+    $display(
+        "bank ahead: %0d cycles in both PCs, %0d in one, %0d replaced, %0d cleared by DECERR, %0d by idle",
+        ahead_both_cycles, ahead_one_cycles, ahead_replaced, ahead_decerr_clears,
+        ahead_idle_clears);
+    check(
+        ahead_both_cycles > 1000 && ahead_one_cycles > 1000 && ahead_replaced > 500 &&
+          ahead_decerr_clears >= 5 && ahead_idle_clears >= 20,
+        "too few bank-ahead cases");
     $display("axi_port: longest drain %0d cycles of %0d", longest_drain, DRAIN_LIMIT);
     $display("axi_port: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "axi_port failed");
