@@ -43,6 +43,7 @@ module tb_pc;
   rmw_fill_t      [   COL_SLOTS-1:0]                 rr_rmw_fill;
   logic                                              arb_rmw_wait;
   logic           [             1:0]                 pc_rd_lanes_taken;
+  bank_mask_t                                        rd_ahead_mask;
 
   sbm_pc #(
       .PC_ID(PC_ID)
@@ -55,7 +56,7 @@ module tb_pc;
       .wr_insert       (wr_insert),
       .rd_pend_tag     ('0),
       .wr_pend_tag     ('0),
-      .rd_ahead_mask   ('0),
+      .rd_ahead_mask   (rd_ahead_mask),
       .pc_queue_credit (pc_queue_credit),
       .pc_row_cmd      (pc_row_cmd),
       .pc_col_cmd      (pc_col_cmd),
@@ -323,6 +324,7 @@ module tb_pc;
     bit     ap;
   } column_log_t;
   column_log_t        column_log                                                        [$];
+  int                 ahead_density;  // percent of banks ahead of a read stream
   longint             refresh_start_ck;
   int                 refreshes;
   int                 max_debt;
@@ -367,6 +369,8 @@ module tb_pc;
     rr_fwd_credit = '0;
     rr_rmw_fill = '0;
     arb_rmw_wait = 1'b0;
+    rd_ahead_mask = '0;
+    ahead_density = 0;
     pwr_pc_ctrl = '{hold: 1'b0, close_all: 1'b0, refresh_stop: 1'b1, refresh_restart: 1'b0};
     requests.delete();
     read_backlog.delete();
@@ -459,6 +463,7 @@ module tb_pc;
     pwr_pc_ctrl.refresh_restart = 1'b0;
     refresh_on = 1;
     refresh_start_ck = 4 * (cycle - 1);
+    ahead_density = $urandom_range(5, 40);
   endtask
 
   function automatic cfg_t default_cfg();
@@ -601,6 +606,13 @@ module tb_pc;
     requests[id].block_after = requests[id].scrub ? old :
         merge(old, requests[id].data, requests[id].strb);
     block_ref[key] = requests[id].block_after;
+  endfunction
+
+  // BANKS AHEAD OF THE READ STREAMS
+  // Only the refresh target reads the mask, so it is drawn while refresh runs.
+  function automatic void drive_ahead();
+    if (!refresh_on || $urandom_range(7) != 0) return;
+    for (int b = 0; b < NUM_BANKS; b++) rd_ahead_mask[b] = $urandom_range(99) < ahead_density;
   endfunction
 
   // CREDIT RETURN
@@ -1174,6 +1186,7 @@ module tb_pc;
       mode_history = {mode_history[1:0], cfg_q.policy_mode};
       peer_refab_ready = refab_history[peer_delay];
 
+      drive_ahead();
       drive_credits();
       drive_inserts();
     end else begin

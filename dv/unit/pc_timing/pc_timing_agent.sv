@@ -46,6 +46,7 @@ module pc_timing_agent
   rmw_fill_t [COL_SLOTS-1:0] rr_rmw_fill;
   logic arb_rmw_wait;
   logic [1:0] pc_rd_lanes_taken;
+  bank_mask_t rd_ahead_mask;
 
   // ECC stays off here, so no RMW work reaches the queues.
   assign rr_rmw_fill  = '0;
@@ -62,7 +63,7 @@ module pc_timing_agent
       .wr_insert        (wr_insert),
       .rd_pend_tag      ('0),
       .wr_pend_tag      ('0),
-      .rd_ahead_mask    ('0),
+      .rd_ahead_mask    (rd_ahead_mask),
       .pc_queue_credit  (pc_queue_credit),
       .pc_row_cmd       (pc_row_cmd),
       .pc_col_cmd       (pc_col_cmd),
@@ -102,6 +103,7 @@ module pc_timing_agent
   bit measure;  // record the earliest legal CK of each command
   bit debt_check;  // hold the refresh debt to POSTPONE_LIMIT
   int debt_max;
+  int ahead_density;  // percent of banks ahead of a read stream
   int checks;
   int errors;
   int reported;
@@ -387,6 +389,15 @@ module pc_timing_agent
     end
   endfunction
 
+  // BANKS AHEAD OF THE READ STREAMS
+  // Only the refresh target reads the mask, so it is drawn while refresh runs, at a density drawn
+  // at each restart.
+  function automatic void drive_ahead();
+    if (restart) ahead_density = $urandom_range(5, 40);
+    if (refresh_t0 < 0 || $urandom_range(7) != 0) return;
+    for (int b = 0; b < NUM_BANKS; b++) rd_ahead_mask[b] = $urandom_range(99) < ahead_density;
+  endfunction
+
   // CREDITS AND INSERTS
   task automatic drive_inputs();
     int tags;
@@ -483,6 +494,8 @@ module pc_timing_agent
     refresh_t0 = -1;
     refreshes_seen = 0;
     debt_max = 0;
+    ahead_density = 0;
+    rd_ahead_mask = '0;
     rh_reset();
   endtask
 
@@ -496,6 +509,7 @@ module pc_timing_agent
     wr_insert = '0;
     rr_tag_credit = '0;
     rr_fwd_credit = '0;
+    rd_ahead_mask = '0;
     forever begin
       @(posedge clk);
       #1;
@@ -511,6 +525,7 @@ module pc_timing_agent
       rh_count_events();
       watch_commands();
       watch_debt();
+      drive_ahead();
       drive_inputs();
     end
   end

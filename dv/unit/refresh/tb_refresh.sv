@@ -10,6 +10,7 @@ module tb_refresh;
   row_cmd_t row_search;  // picked this cycle
   bank_mask_t bank_hit;
   bank_mask_t bank_wanted;
+  bank_mask_t bank_ahead;
   logic idle;
   bank_mask_t bank_refreshing;
   bank_mask_t owed;
@@ -26,7 +27,7 @@ module tb_refresh;
       .sched_row_issue(row_issue),
       .policy_bank_hit(bank_hit),
       .policy_bank_wanted(bank_wanted),
-      .port_bank_ahead('0),
+      .port_bank_ahead(bank_ahead),
       .sched_idle     (idle),
       .timing_refreshing(bank_refreshing),
       .rh_owed          (owed),
@@ -70,6 +71,7 @@ module tb_refresh;
   bit idle_before;
   bit [NUM_BANKS-1:0] hit_before;
   bit [NUM_BANKS-1:0] wanted_before;
+  bit [NUM_BANKS-1:0] ahead_before;
   bit urgent_before;
   int bank_before;
   bit refreshed_before;
@@ -97,24 +99,27 @@ module tb_refresh;
   endfunction
 
   // A new target comes from the first class that holds a bank of the round. Among the banks that
-  // are neither busy nor hold hits, those that no request wants come first. A busy bank is passed
-  // over before a bank with hits when the refresh is urgent, and after it otherwise.
+  // are neither busy nor hold hits, those that no request wants come first, and of these the banks
+  // ahead of no port. A busy bank is passed over before a bank with hits when the refresh is
+  // urgent, and after it otherwise.
   function automatic bit [NUM_BANKS-1:0] target_class(input bit [NUM_BANKS-1:0] hit,
                                                       input bit [NUM_BANKS-1:0] wanted,
+                                                      input bit [NUM_BANKS-1:0] ahead,
                                                       input bit [NUM_BANKS-1:0] busy,
                                                       input bit urgent_now);
     bit [NUM_BANKS-1:0] left;
     bit [NUM_BANKS-1:0] ready;
     bit [NUM_BANKS-1:0] quiet;
-    bit [NUM_BANKS-1:0] order[5];
+    bit [NUM_BANKS-1:0] order[6];
     left = ~done;
     ready = left & ~busy;
     quiet = left & ~hit;
-    order[0] = ready & quiet & ~wanted;
-    order[1] = ready & quiet;
-    order[2] = urgent_now ? ready : quiet;
-    order[3] = urgent_now ? quiet : ready;
-    order[4] = left;
+    order[0] = ready & quiet & ~wanted & ~ahead;
+    order[1] = ready & quiet & ~wanted;
+    order[2] = ready & quiet;
+    order[3] = urgent_now ? ready : quiet;
+    order[4] = urgent_now ? quiet : ready;
+    order[5] = left;
     foreach (order[k]) if (order[k] != '0) return order[k];
     return '0;
   endfunction
@@ -125,6 +130,7 @@ module tb_refresh;
   int pulled_in;
   int steered;
   int wanted_passed;
+  int ahead_passed;
   int restarts;
   int refreshes;
   int held;
@@ -143,6 +149,7 @@ module tb_refresh;
   int idle_rate;
   int hit_density;
   int wanted_density;
+  int ahead_density;
   int stop_rate;
   int urgent_delay;  // cycles a lazy scheduler takes to serve an urgent refresh
   int urgent_wait;
@@ -228,15 +235,20 @@ module tb_refresh;
         check(int'(req.bank) == bank_before, $sformatf(
               "urgent bank moved from %0d to %0d", bank_before, req.bank));
       end else begin
-        allowed = target_class(hit_before, wanted_before, busy_before, model_urgent(debt));
+        allowed = target_class(hit_before, wanted_before, ahead_before, busy_before,
+                               model_urgent(debt));
         check(allowed[req.bank], $sformatf(
-              "target bank %0d, allowed %h (hits %h, wanted %h, busy %h, done %h, urgent %0b)",
-              req.bank, allowed, hit_before, wanted_before, busy_before, done, model_urgent(debt)));
+              "target bank %0d, allowed %h (hits %h, wanted %h, ahead %h, busy %h, done %h, urgent %0b)",
+              req.bank, allowed, hit_before, wanted_before, ahead_before, busy_before, done,
+              model_urgent(debt)));
         if ((~done & hit_before) != '0 && (~done & hit_before) < (bank_mask_t'(1) << req.bank))
           steered++;
         if ((~done & ~hit_before & wanted_before) != '0 && !wanted_before[req.bank] &&
             (~done & ~hit_before & wanted_before) < (bank_mask_t'(1) << req.bank))
           wanted_passed++;
+        if ((~done & ~busy_before & ~hit_before & ~wanted_before & ahead_before &
+             ((bank_mask_t'(1) << req.bank) - bank_mask_t'(1))) != '0 && !ahead_before[req.bank])
+          ahead_passed++;
         if ((~done & busy_before) != '0 && (~done & busy_before) < (bank_mask_t'(1) << req.bank))
           busy_passed++;
         if (model_urgent(debt) && busy_before[req.bank]) busy_forced++;
@@ -287,6 +299,9 @@ module tb_refresh;
     if ($urandom_range(31) == 0) begin
       for (int b = 0; b < NUM_BANKS; b++) owed[b] = $urandom_range(99) < owed_density;
     end
+    if ($urandom_range(7) == 0) begin
+      for (int b = 0; b < NUM_BANKS; b++) bank_ahead[b] = $urandom_range(99) < ahead_density;
+    end
 
     // Busy banks as the bank timing and the tracker report them in this cycle
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -325,6 +340,7 @@ module tb_refresh;
     idle_before = idle;
     hit_before  = bank_hit;
     wanted_before = bank_wanted;
+    ahead_before = bank_ahead;
     busy_before = busy_now;
   endtask
 
@@ -342,6 +358,7 @@ module tb_refresh;
     idle_before = 0;
     hit_before = '0;
     wanted_before = '0;
+    ahead_before = '0;
     urgent_before = 0;
     restart_before = 0;
     refreshed_before = 0;
@@ -373,6 +390,7 @@ module tb_refresh;
     idle_before = idle;
     hit_before = bank_hit;
     wanted_before = bank_wanted;
+    ahead_before = bank_ahead;
     busy_before = bank_refreshing | owed;
   endtask
 
@@ -392,6 +410,7 @@ module tb_refresh;
     pulled_in = 0;
     steered = 0;
     wanted_passed = 0;
+    ahead_passed = 0;
     restarts = 0;
     refreshes = 0;
     held = 0;
@@ -410,7 +429,9 @@ module tb_refresh;
     idle = 0;
     bank_hit = '0;
     bank_wanted = '0;
+    bank_ahead = '0;
     wanted_density = 30;
+    ahead_density = 20;
     rfm_rate = 0;
     rfm_cycles = 58;
     refpb_cycles = 58;
@@ -483,6 +504,7 @@ module tb_refresh;
       idle_rate = $urandom_range(0, 100);
       hit_density = $urandom_range(0, 100);
       wanted_density = $urandom_range(0, 100);
+      ahead_density = $urandom_range(0, 100);
       stop_rate = ($urandom_range(3) == 0) ? 20 : 0;
       urgent_delay = $urandom_range(0, 3);
       rfm_rate = $urandom_range(0, 30);
@@ -497,6 +519,7 @@ module tb_refresh;
     check(pulled_in > 0, "no refresh pulled in");
     check(steered > 0, "steering never passed a bank with hits");
     check(wanted_passed > 0, "steering never passed a wanted bank");
+    check(ahead_passed > 0, "steering never passed a bank ahead of a port");
     check(held > 0, "urgent bank never held");
     check(postponed > 0, "no due refresh postponed");
     check(restarts > 0, "no restart in mid-run");
@@ -507,8 +530,8 @@ module tb_refresh;
     check(limit_cycles > 0, "debt never at the limit");
     $display("refreshes %0d, pulled in %0d, urgent cycles %0d, steered %0d, restarts %0d, postponed %0d",
              refreshes, pulled_in, urgent_seen, steered, restarts, postponed);
-    $display("masked %0d, withheld after a move %0d, passed a wanted bank %0d", masked, resteered,
-             wanted_passed);
+    $display("masked %0d, withheld after a move %0d, passed a wanted bank %0d, passed an ahead bank %0d",
+             masked, resteered, wanted_passed, ahead_passed);
     $display("RFMs %0d, targets past a busy bank %0d, busy urgent targets %0d, cycles at the limit %0d",
              rfms, busy_passed, busy_forced, limit_cycles);
     $display("refresh: %0d checks, %0d errors", checks, errors);
