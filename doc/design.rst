@@ -872,12 +872,13 @@ round still owes. ``sbm_refresh`` handles this in two ways:
 
 - The target choice treats a bank as busy when ``timing_refreshing`` or ``rh_owed`` holds it, or
   when the issue register carries a REFPB or RFM to it. ``choose_mask`` takes the lowest bank of the
-  first non-empty group: not busy, without hits and not in ``policy_bank_wanted``, then not busy
-  and without hits, then not busy (urgent) or without hits (due), then the other of the two, then
-  any bank of the round. ``urgent_d`` selects the order, and the result is registered as before, so
-  nothing new reaches the search. ``policy_bank_wanted`` is a register of the page policy, set for
-  every bank that a queued request still needing its column or a pending tag names, whatever the
-  row.
+  first non-empty group: not busy, without hits, not in ``policy_bank_wanted`` and not in
+  ``port_bank_ahead``, then the same group without the last condition, then not busy and without
+  hits, then not busy (urgent) or without hits (due), then the other of the two, then any bank of
+  the round. ``urgent_d`` selects the order, and the result is registered as before, so nothing new
+  reaches the search. ``policy_bank_wanted`` is a register of the page policy, set for every bank
+  that a queued request still needing its column or a pending tag names, whatever the row.
+  ``port_bank_ahead`` is the ``rd_ahead_mask`` input of ``sbm_pc``, registered in the top.
 - ``refresh_limit`` is a flop set while the debt is at POSTPONE_LIMIT. The scheduler chooses no RFM
   while it is set, and still chooses the PRE of the requested bank.
 
