@@ -1321,15 +1321,19 @@ In per-bank mode the target is a bank still owed in the round. We call a bank bu
 Refreshing after a REFPB or RFM, or owes a mitigation (see Row-hammer protection). A request wants
 bank b while it is queued for b and still needs its column there (a forwarded read or a write that
 may complete without a DRAM access does not), or while it is a pending beat to b (see Page policy),
-whatever its row. Each AXI port also names the bank that its read stream enters next. The page span of the map is
-2^s blocks, where s is the number of low block-address bits, from a[0] up, that the map gives to pc
-and column (s = 6 with the default map, a span of 2 KB). For each read burst accepted without a
-decode error, with block address a, the port decodes a + 2^s through the address map, hash
-included. A stream of consecutive addresses leaves its page for that bank. The bank is ahead of the
-port in the pseudo-channel of the decoded address, or in both pseudo-channels when the pc select is
-below s, from the second cycle after the AR handshake until the next accepted burst, or until the
-port holds no read beat, neither to split nor to return. A port names one bank at a time. Write
-bursts name none.
+whatever its row.
+
+Each AXI port also names the bank that its read stream enters next. The page span of the map is 2^s
+blocks, where s is the number of low block-address bits, from a[0] up, that the map gives to pc and
+column (s = 6 with the default map, a span of 2 KB). For each accepted read burst, with block
+address a, the port decodes a + 2^s (modulo 2^25, so the last span of the 1 GiB wraps to the first)
+through the address map, hash included. A stream of consecutive addresses leaves its page for that
+bank. The bank is ahead of the port in the pseudo-channel of the decoded address, or in both
+pseudo-channels when the pc select is below s. A port names one bank at a time, and a burst with a
+decode error names none. For a handshake in cycle t the refresh target chosen in cycle t + 3 and
+later sees the new bank, and until then the bank of the port's previous burst. A cycle in which the
+port holds no read beat, neither to split nor to return, clears the bank for the targets chosen from
+two cycles later. Write bursts name no bank.
 
 The target is taken from the first of these groups that holds a bank of the round:
 
@@ -1338,17 +1342,16 @@ The target is taken from the first of these groups that holds a bank of the roun
 3. banks that are not busy and have no queued hits,
 4. for an urgent refresh, banks that are not busy, and below the urgent level, banks without queued
    hits,
-5. the other group of step 4,
+5. the other group of item 4,
 6. every bank of the round.
 
-Group 2 keeps a refresh off a bank that a queued miss or a beat on its way to the queue is about to
-open, where the REFPB would hold the request for tRFCpb. Group 1 also keeps it off the bank that a
-stream enters next, whose first request reaches the queue only when the port's earlier bursts have
-left room for it. With the default timing set and a port that keeps four bursts outstanding, that
-is about 40 cycles before the stream needs the bank, while tRFCpb is 57.5 cycles. A refresh that
-holds a stream shifts it against the other streams, and two streams that come to share one bank
-with different rows then stay in step and slow each other down (section Choice of the default
-map).
+Groups 1 and 2 keep a refresh off a bank that a queued miss or a beat on its way to the queue is
+about to open, where the REFPB would hold the request for tRFCpb. Group 1 also keeps it off the bank
+that a stream enters next, whose first request reaches the queue only when the port's earlier bursts
+have left room for it. With the default timing set and a port that keeps four bursts outstanding,
+that is about 35 cycles before the stream needs the bank, while tRFCpb is 57.5 cycles. A refresh
+that holds a stream shifts it against the other streams, and two streams that come to share one bank
+with different rows then stay in step and slow each other down (section Choice of the default map).
 
 A due refresh thus waits for a busy bank rather than close a bank with hits, and an urgent refresh
 does the reverse. An urgent target stays the target until its REFPB issues.
