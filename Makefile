@@ -63,8 +63,9 @@ regress:
 	$(PYTHON) dv/run_tests.py --regress --jobs $(JOBS) --build $(BUILD)/regress --vflags "$(TB_VFLAGS)"
 
 # TARGET 1 OVER START CYCLES
-# perf_stream on seeds 1 to 64 and 88498, each with its first AR handshake in 16 consecutive cycles
-# from the earliest start. About 7.5 CPU hours, so it stays outside CI.
+# perf_stream on seeds 1 to 64 and 88498, each at 24 starts spread evenly from its earliest start
+# over a whole round of per-bank refreshes, and at the five starts listed in the script. 1,565 runs
+# of 15 to 26 s of CPU each, 7 to 11 hours in all, so it stays outside CI.
 perf-starts:
 	$(PYTHON) dv/perf_starts.py --jobs $(JOBS) --build $(BUILD)/perf-starts
 
