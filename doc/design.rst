@@ -13,11 +13,12 @@ asynchronous reset of every control flop.
 ==========================  =========  ==============================================================
 Unit                        Instances  Owns
 ==========================  =========  ==============================================================
-``sbm_axi_port``            4          AXI channels, write burst split, strobes, B order
+``sbm_axi_port``            4          AXI channels, write burst split, strobes, B order, bank ahead
+                                       of the read stream
 ``sbm_axi_port_split``      4          AR buffer, two-beat read split, beat buffers, slot order
 ``sbm_axi_port_read``       4          Return slot reservation, per-ID R order
-``sbm_addr_map``            12         Bit-select decode and XOR bank hash, per port one for writes
-                                       and one per pseudo-channel for reads
+``sbm_addr_map``            16         Bit-select decode and XOR bank hash, per port one for writes,
+                                       one per pseudo-channel for reads and one for the bank ahead
 ``sbm_port_arb``            4          Two grants per cycle into one queue, credits, QoS and urgency
 ``sbm_pc``                  2          One pseudo-channel: queues, policy, timing, scheduler, refresh
 ``sbm_read_queue``          2          Read CAM, payload, RAW wait and forward flags
@@ -178,6 +179,21 @@ of the burst. It is registered one cycle after the split. It may therefore still
 has just been split, which is then tagged twice, but never one that has entered its queue. For a
 WRAP burst the rest counts toward the pseudo-channel of its next beat only, and an INCR burst that
 crosses 4 KB gets no rest tag.
+
+Bank ahead of the read stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port also names the bank that its read stream enters next, for the refresh target choice. The
+AR address is captured in the handshake cycle, and in the next cycle the port adds the page span
+2^s to its block address and decodes the sum through a third ``sbm_addr_map`` instance. The span is
+a one-hot register worked out from the pc and column selects of ``cfg.map``, together with a flag
+for a pc select inside the span, since the map only changes before init. The output carries the
+bank and a pseudo-channel mask (both when the pc select is inside the span, else the decoded pc).
+The address map register holds the previous burst's bank until the next decode, so the bank never
+drops between two bursts of one stream. A flag clears the output in the cycle after the port holds
+no read beat in the splitter, the return buffer or on R, and a decode error clears it as well.
+``sbm_top`` ORs the four ports into one bank mask per pseudo-channel in a register, so the refresh
+managers see a new bank three cycles after the handshake.
 
 Reorder queues
 --------------
