@@ -81,6 +81,8 @@ module sbm_sched_issue_pipe
 
   logic [COL_SLOTS-1:0][DELAY_W-1:0] data_delay_d;
   logic [COL_SLOTS-1:0][DELAY_W-1:0] data_delay_q;
+  logic [COL_SLOTS-1:0]              fire_from_s1_q;     // data delay 2: stage 1 fires in two cycles
+  logic [COL_SLOTS-1:0]              fire_from_issue_q;  // data delay 1
   logic [COL_SLOTS-1:0][PHASE_W-1:0] data_phase_d;
   logic [COL_SLOTS-1:0][PHASE_W-1:0] data_phase_q;
   logic [          1:0]              skip_d;
@@ -109,11 +111,17 @@ module sbm_sched_issue_pipe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_delay_q <= '0;
-      data_phase_q <= '0;
-      skip_q       <= '0;
+      data_delay_q      <= '0;
+      fire_from_s1_q    <= '0;
+      fire_from_issue_q <= '0;
+      data_phase_q      <= '0;
+      skip_q            <= '0;
     end else begin
       data_delay_q <= data_delay_d;
+      for (int s = 0; s < COL_SLOTS; s++) begin
+        fire_from_s1_q[s]    <= data_delay_d[s] == DELAY_W'(2);
+        fire_from_issue_q[s] <= data_delay_d[s] == DELAY_W'(1);
+      end
       data_phase_q <= data_phase_d;
       skip_q       <= skip_d;
     end
@@ -145,9 +153,10 @@ module sbm_sched_issue_pipe
     assign write_issue = sched_col_issue[s].valid && sched_col_issue[s].write;
 
     // A forwarded read of this cycle's search takes the port two cycles on, so the port is busy
-    // for it when a write fires then from the line, from stage 1 or from the issue registers.
-    assign wbuf_busy[s] = line_valid_q[s][3] || (write_s1 && data_delay_q[s] == DELAY_W'(2)) ||
-        (write_issue && data_delay_q[s] == DELAY_W'(1));
+    // for it when a write fires then from the line, from stage 1 or from the issue registers. The
+    // delay compares are registered, because the busy flags feed the column search.
+    assign wbuf_busy[s] = line_valid_q[s][3] || (write_s1 && fire_from_s1_q[s]) ||
+        (write_issue && fire_from_issue_q[s]);
 
     assign s1_line[s] = '{
             complete: col_s1[s].complete,
