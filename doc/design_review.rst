@@ -694,6 +694,10 @@ Every test checks data and response order, every DRAM rule and the refresh debt.
   hits.
 - ``refresh_all_bank``: all-bank mode, both pseudo-channels refresh together, bus use measured.
 - ``refresh_pullin``: idle periods pull refresh in up to the limit.
+- ``refresh_ahead_stream``: streams under slow RREADY and sparse bursts, so that per-bank refresh
+  chooses while banks are ahead of the ports and few banks are wanted. No REFPB may go to a bank
+  ahead of a port while the round owes a bank that is certainly in group 1, on the default map and
+  on a map whose pc select is above the page span.
 - ``power_down_idle``: a quiet channel powers down, and a write and a read wake it.
 - ``pd_pages_open``: power-down requested with pages open in open mode.
 - ``pd_exit_traffic``: accesses and refresh that wake the channel from power-down.
