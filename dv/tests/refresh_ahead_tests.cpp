@@ -39,11 +39,11 @@ std::string bank_list(unsigned mask) {
 // The choice behind a REFPB on the DFI in cycle t is made by cycle t - D, after a pipeline the ports
 // do not show, so each condition must hold over a window of kMargin cycles before that. The window
 // reaches back to a recent command on the refreshed bank, because the target may have been chosen
-// before the bank closed or while tRP or tRC ran. A bank is taken as ahead only when the port's last
-// AR names it over the whole window and the port held read beats throughout, and as in group 1 only
-// when no beat to it can have been pending or queued, no AR that may be in force names it, and it
-// cannot still be refreshing. A refresh that may have been urgent is left unchecked, because an
-// urgent target is kept from an earlier choice.
+// before the bank closed or while tRP or tRC ran. A bank is taken as ahead only when every AR of the
+// port that a choice in the window may see names it and the port held read beats throughout, and as
+// in group 1 only when no beat to it can have been pending or queued, no AR that may be seen names
+// it, and it cannot still be refreshing. A refresh that may have been urgent is left unchecked,
+// because an urgent target is kept from an earlier choice.
 class RefreshAheadStream : public CheckedTest {
   struct Ahead {
     uint64_t cycle;        // AR handshake
@@ -51,6 +51,8 @@ class RefreshAheadStream : public CheckedTest {
     unsigned pcs = 0;      // pseudo-channels in which the bank is ahead
     int bank = 0;
     int decoded_pc = 0;
+    int unhashed_bank = 0;       // the same block decoded without the hash
+    int default_span_bank = 0;   // a + 2^6 decoded, the span of the default map
     bool known = false;    // false for an error burst, which names no bank
   };
 
@@ -150,6 +152,11 @@ class RefreshAheadStream : public CheckedTest {
       ahead.decoded_pc = location_pc(location);
       ahead.pcs = both_pcs_ ? 3u : 1u << ahead.decoded_pc;
       if (location_row(location) != location_row(map_.location(burst.address.addr))) row_crossings_++;
+      AddressMap unhashed = map_;
+      unhashed.hash_enable = false;
+      ahead.unhashed_bank = location_bank(unhashed.location(uint32_t(next << 5)));
+      uint64_t default_next = (uint64_t(burst.address.addr >> 5) + 64) & (kBlockSpace - 1);
+      ahead.default_span_bank = location_bank(map_.location(uint32_t(default_next << 5)));
     }
     aheads_[port].push_back(ahead);
     if (aheads_[port].size() > kHistory) aheads_[port].pop_front();
@@ -172,12 +179,9 @@ class RefreshAheadStream : public CheckedTest {
   void stepped(Harness& h) override {
     for (int pc = 0; pc < kNumPc; pc++) max_debt_[pc] = std::max(max_debt_[pc], h.dram().refresh_debt(pc));
     if (h.cycle() % 256) return;
+    auto done = [&](const std::shared_ptr<Beat>& beat) { return beat->rd && beat->rd + 200 < h.cycle(); };
     for (auto& channel : beats_) {
-      for (auto& list : channel) {
-        list.erase(std::remove_if(list.begin(), list.end(),
-                                  [&](const std::shared_ptr<Beat>& beat) { return beat->rd && beat->rd + 200 < h.cycle(); }),
-                   list.end());
-      }
+      for (auto& list : channel) list.erase(std::remove_if(list.begin(), list.end(), done), list.end());
     }
   }
 
@@ -254,7 +258,7 @@ class RefreshAheadStream : public CheckedTest {
 
     unsigned ahead = 0, group1 = 0;
     int ahead_port[kNumBanks];
-    bool other_pc = false;
+    bool other_pc = false, hashed = false, spanned = false;
     for (int b = 0; b < kNumBanks; b++) {
       if (!(owed >> b & 1)) continue;
       ahead_port[b] = certainly_ahead(pc, b, first, last);
@@ -262,6 +266,8 @@ class RefreshAheadStream : public CheckedTest {
         ahead |= 1u << b;
         const Ahead& named = named_at(ahead_port[b], last - 3);
         other_pc |= named.decoded_pc != pc;
+        hashed |= named.unhashed_bank != b;
+        spanned |= named.default_span_bank != b;
       }
       if (busy_until_[pc][b] < first && !possibly_wanted(pc, b, first, last) && !possibly_ahead(pc, b, first, last)) {
         group1 |= 1u << b;
@@ -274,6 +280,8 @@ class RefreshAheadStream : public CheckedTest {
       checked_++;
       checked_pc_[pc]++;
       if (other_pc) checked_other_pc_++;
+      if (hashed) checked_hashed_++;
+      if (spanned) checked_spanned_++;
     }
     if (ahead >> bank & 1) {
       violations_++;
@@ -372,7 +380,10 @@ class RefreshAheadStream : public CheckedTest {
            "(PC0 %llu, PC1 %llu, %llu with the ahead bank named from the other pseudo-channel), required at least %llu",
            (unsigned long long)checked_, (unsigned long long)checked_pc_[0], (unsigned long long)checked_pc_[1],
            (unsigned long long)checked_other_pc_, (unsigned long long)kMinimumChecked);
-    h.note("ahead banks decoded in the next row of their stream: %llu", (unsigned long long)row_crossings_);
+    h.note("ahead banks decoded in the next row of their stream: %llu; checked choices with an ahead bank that "
+           "differs without the hash: %llu, that differs for a span of 2^6 blocks: %llu",
+           (unsigned long long)row_crossings_, (unsigned long long)checked_hashed_,
+           (unsigned long long)checked_spanned_);
     h.note("REFPBs to a bank ahead of a port while a group 1 bank was owed: %llu, to a wanted bank: %llu",
            (unsigned long long)violations_, (unsigned long long)wanted_violations_);
     expect(h, checked_ >= kMinimumChecked, "only %llu refresh choices checked, required at least %llu",
@@ -417,6 +428,8 @@ class RefreshAheadStream : public CheckedTest {
   uint64_t checked_ = 0;
   uint64_t checked_pc_[kNumPc] = {};
   uint64_t checked_other_pc_ = 0;
+  uint64_t checked_hashed_ = 0;
+  uint64_t checked_spanned_ = 0;
   uint64_t violations_ = 0;
   uint64_t wanted_violations_ = 0;
   uint64_t row_crossings_ = 0;
