@@ -1329,11 +1329,12 @@ column (s = 6 with the default map, a span of 2 KB). For each accepted read burs
 address a, the port decodes a + 2^s (modulo 2^25, so the last span of the 1 GiB wraps to the first)
 through the address map, hash included. A stream of consecutive addresses leaves its page for that
 bank. The bank is ahead of the port in the pseudo-channel of the decoded address, or in both
-pseudo-channels when the pc select is below s. A port names one bank at a time, and a burst with a
-decode error names none. For a handshake in cycle t the refresh target chosen in cycle t + 3 and
-later sees the new bank, and until then the bank of the port's previous burst. A cycle in which the
-port holds no read beat, neither to split nor to return, clears the bank for the targets chosen from
-two cycles later. Write bursts name no bank.
+pseudo-channels when the pc select is below s. A port names one bank at a time. A burst with a
+decode error leaves it naming none, and a burst that gets SLVERR names its bank like any other. For
+a handshake in cycle t the refresh target chosen in cycle t + 3 and later sees the new bank, and
+until then the bank of the port's previous burst. A cycle in which the port holds no read beat,
+neither to split nor to return, clears the bank for the targets chosen from two cycles later. Write
+bursts name no bank.
 
 The target is taken from the first of these groups that holds a bank of the round:
 
