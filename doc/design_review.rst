@@ -503,6 +503,46 @@ the RTL was written (section Row-hammer protection and the revised section Read 
        holds an RFM.
      - ``rh_rrd_minimum_refresh``, ``rh_refresh_urgent``, ``unit/pc_timing``, ``unit/bank_timing``
 
+Review of the refresh steering
+------------------------------
+
+Target 1 depended on the start cycle through the per-bank refresh: a REFPB to the bank that a read
+stream enters next holds that stream for tRFCpb, and two streams that come to share a bank with
+different rows then stay in step. The requests of the next page reach the queues only about 35
+cycles before the stream needs the bank, so no queued request names it when the target is chosen.
+The revision lets each port name the bank one page span after its last read burst, and the refresh
+target passes over those banks first (specification, section Refresh). The designers of the port
+side and of the refresh side each read the specification text and a prototype against their own
+side. R32 and R33 are their findings, fixed before the RTL was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 13 27 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R32
+     - A port streams reads and its next burst is accepted in cycle t. Its bank ahead is dropped
+       until the new decode is registered, so the target chosen in between moves onto the bank of
+       the stream's next page and back. Each move withholds the refresh request for a cycle, and a
+       REFPB chosen in that gap lands on the bank the stream is about to enter.
+     - Steering lost, refresh delayed
+     - The address map register of the port holds the previous burst's bank until the new one
+       replaces it, and the specification states from which cycle the target sees the new bank.
+     - ``unit/axi_port`` (replaced bank checked every cycle), ``refresh_ahead_stream``
+   * - R33
+     - RREADY is low and a port's last read beats wait in its R buffer, with nothing left in the
+       splitter or the return slots. The prototype cleared the bank ahead there, although the
+       stream still holds beats and resumes at the next page.
+     - Steering lost
+     - The bank is cleared only when the port holds no read beat, neither to split nor to return
+       nor on R.
+     - ``unit/axi_port`` (the prototype's condition gives 76 errors), the idle assertion of the
+       port checker
+
 Review of the code
 ------------------
 
