@@ -83,9 +83,7 @@ class RefreshAheadStream : public CheckedTest {
 
   // SETUP AND TRAFFIC
   void run(Harness& h) override {
-    write_words(h, "map_sel", reg::kMapSel, 7);
-    write_words(h, "map_hash", reg::kMapHash, 4);
-    write_words(h, "map_ctrl", reg::kMapCtrl, 1);
+    write_map(h);
     map_ = ref_.map();
     span_ = page_span_bits(map_);
     both_pcs_ = map_.select[0] < span_;
@@ -126,15 +124,6 @@ class RefreshAheadStream : public CheckedTest {
     traffic_.stop();
     for (int p = 0; p < kNumPorts; p++) h.axi(p).knobs().rready = 1.0;
     started_ = 0;
-  }
-
-  void write_words(Harness& h, const char* name, uint32_t base, uint32_t count) {
-    std::string words = h.plusarg(name);
-    for (uint32_t k = 0; k < count && !words.empty(); k++) {
-      size_t used = 0;
-      h.apb_write_ok(base + 4 * k, uint32_t(std::stoul(words, &used, 16)));
-      words = used < words.size() ? words.substr(used + 1) : std::string();
-    }
   }
 
   // PORTS

@@ -55,23 +55,10 @@ class TargetTest : public CheckedTest {
   int64_t start_k_ = 0;
   int64_t earliest_k_ = 0;
 
-  // A map given as +map_sel=W0,...,W6 (MAP_SEL words in hex), +map_hash=H0,...,H3 (MAP_HASH in
-  // hex) and +map_ctrl=V replaces the default one before init. The workloads stay as they are.
   virtual void prepare(Harness& h) {
-    write_words(h, "map_sel", reg::kMapSel, 7);
-    write_words(h, "map_hash", reg::kMapHash, 4);
-    write_words(h, "map_ctrl", reg::kMapCtrl, 1);
+    write_map(h);
     map_ = ref_.map();
     init(h);
-  }
-
-  void write_words(Harness& h, const char* name, uint32_t base, uint32_t count) {
-    std::string words = h.plusarg(name);
-    for (uint32_t k = 0; k < count && !words.empty(); k++) {
-      size_t used = 0;
-      h.apb_write_ok(base + 4 * k, uint32_t(std::stoul(words, &used, 16)));
-      words = used < words.size() ? words.substr(used + 1) : std::string();
-    }
   }
   virtual void window_started(Harness& h) {}
 

@@ -1060,6 +1060,24 @@ void CheckedTest::on_dram_cmd(const DramCommand& command) {
   }
 }
 
+// A map given as +map_sel=W0,...,W6 (MAP_SEL words), +map_hash=H0,...,H3 (MAP_HASH) and
+// +map_ctrl=V replaces the default one. The workloads stay as they are.
+void CheckedTest::write_map(Harness& h) {
+  const struct {
+    const char* name;
+    uint32_t base;
+    uint32_t count;
+  } fields[] = {{"map_sel", reg::kMapSel, 7}, {"map_hash", reg::kMapHash, 4}, {"map_ctrl", reg::kMapCtrl, 1}};
+  for (const auto& field : fields) {
+    std::string words = h.plusarg(field.name);
+    for (uint32_t k = 0; k < field.count && !words.empty(); k++) {
+      size_t used = 0;
+      h.apb_write_ok(field.base + 4 * k, uint32_t(std::stoul(words, &used, 16)));
+      words = used < words.size() ? words.substr(used + 1) : std::string();
+    }
+  }
+}
+
 void CheckedTest::knobs(Harness& h, const AxiKnobs& knobs) {
   for (int p = 0; p < kNumPorts; p++) h.axi(p).knobs() = knobs;
 }

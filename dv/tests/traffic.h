@@ -360,6 +360,7 @@ class CheckedTest : public Test, public Listener {
   void settle(Harness& h, uint64_t max_cycles, const char* what);   // drain, or end the test as a hang
   void init(Harness& h) { h.init(timing_, refresh_); }
   void knobs(Harness& h, const AxiKnobs& knobs);
+  void write_map(Harness& h);   // +map_sel, +map_hash and +map_ctrl words in hex, before init
   void expect(Harness& h, bool condition, const char* format, ...) __attribute__((format(printf, 4, 5)));
   Harness& harness() { return *harness_; }
 
