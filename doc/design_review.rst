@@ -228,7 +228,7 @@ same bank (``pipe_ap_close_new_hit``), and a write that releases a read waiting 
 One covering test still fails and is listed in the README (section Known issues):
 ``pipe_act_column_next_cycle`` (the two-stage loop gives no column in the cycle after its ACT).
 ``perf_stream`` (R11, S1 and P5) passes with the default map chosen after the streaming revision
-(90.14% on seed 1).
+(98.74% on seed 1).
 ``bypass_limit_1`` (P3) passes since the exact near-limit block of the streaming revision.
 ``batch_read_turn`` (C2) passes since the test counts only reads that the specification guarantees
 to be queued. The synthesis runs named for R9 and R10 show that the pick and the RAW lookup are no
@@ -663,7 +663,7 @@ Findings against the code and its checks, after the reviews of the plan.
        a[7:6] and the bank a[9:8], and only ba[1] is hashed at reset. The map in which
        consecutive blocks alternate between two bank groups gave 67.71%, because each page then
        gets two beats of a burst.
-     - ``perf_stream`` (90.14%, 1.803 columns per pseudo-channel and cycle), ``perf_locality``,
+     - ``perf_stream`` (98.74%, 1.975 columns per pseudo-channel and cycle), ``perf_locality``,
        ``perf_random``, ``map_select_hash``, ``reg_reset``, ``reg_header``
    * - K6
      - The RMW read of a partial write forwards from an older full write whose data go to the DFI

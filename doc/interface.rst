@@ -586,8 +586,7 @@ Without any hash, streams whose bases differ only in row bits use the same banks
 and conflict at every step, which is the case the hash exists for. The default is therefore map 8
 with the mask 0x7FFF on ba[1] alone. It puts streams whose rows differ in an odd number of bits in
 different banks and leaves the bank groups of every stream in their fixed order. It meets targets
-2 and 3 on seed 1, and target 1 at the default start of each of its 65 seeds, but not at every
-start (below). Hashing both bank bits (``ba``) met
+2 and 3 on seed 1, and target 1 on each of its 65 seeds at every start measured (below). Hashing both bank bits (``ba``) met
 target 1 on seeds 1 and 3 but not on seed 2, and the full hash costs 19 points. Traffic of many
 streams from row-aligned bases can take the full hash at that cost.
 
@@ -601,61 +600,58 @@ two), and the latency is the loaded mean from AR to R in cycles:
 =====  ==  ======  =======  =======  =====  ==  ======  =======  =======  =====  ==  ======  =======  =======
 Seed   k   Busy    Columns  Latency  Seed   k   Busy    Columns  Latency  Seed   k   Busy    Columns  Latency
 =====  ==  ======  =======  =======  =====  ==  ======  =======  =======  =====  ==  ======  =======  =======
-1      4   90.14%  1.803    30.8     23     5   91.74%  1.835    30.2     45     10  89.05%  1.782    31.3
-2      3   91.50%  1.830    30.3     24     5   86.92%  1.738    32.1     46     8   91.73%  1.835    30.3
-3      7   90.65%  1.813    30.6     25     2   90.11%  1.802    30.8     47     6   91.80%  1.835    30.2
-4      2   86.78%  1.736    32.1     26     10  92.45%  1.849    30.0     48     8   88.99%  1.780    31.3
-5      6   91.46%  1.828    30.3     27     8   92.08%  1.842    30.1     49     5   92.92%  1.858    29.8
-6      10  90.32%  1.806    30.7     28     3   86.42%  1.728    32.3     50     8   87.11%  1.742    32.0
-7      6   87.43%  1.749    31.9     29     7   87.99%  1.760    31.6     51     3   90.22%  1.804    30.8
-8      6   93.52%  1.870    29.6     30     4   90.44%  1.809    30.7     52     9   89.46%  1.789    31.0
-9      6   87.98%  1.760    31.7     31     4   88.82%  1.776    31.4     53     2   88.65%  1.773    31.4
-10     11  92.56%  1.851    29.9     32     9   86.91%  1.738    32.1     54     9   88.05%  1.761    31.6
-11     4   86.57%  1.731    32.3     33     5   90.24%  1.805    30.8     55     7   92.35%  1.847    30.0
-12     11  90.46%  1.809    30.7     34     6   93.42%  1.868    29.6     56     3   87.69%  1.754    31.8
-13     11  89.57%  1.791    31.0     35     10  86.40%  1.728    32.3     57     2   89.24%  1.785    31.2
-14     11  87.05%  1.741    32.0     36     7   91.47%  1.829    30.3     58     6   90.01%  1.800    30.9
-15     11  90.04%  1.801    30.8     37     5   92.57%  1.851    30.0     59     10  92.70%  1.854    30.0
-16     11  90.01%  1.800    30.9     38     2   89.71%  1.794    31.0     60     3   88.86%  1.777    31.3
-17     6   90.49%  1.810    30.7     39     10  91.61%  1.832    30.3     61     5   91.55%  1.831    30.3
-18     8   90.51%  1.810    30.7     40     6   93.03%  1.860    29.8     62     3   88.73%  1.775    31.4
-19     7   92.21%  1.844    30.1     41     3   86.58%  1.732    32.2     63     2   87.44%  1.749    31.8
-20     4   88.24%  1.765    31.5     42     8   92.39%  1.848    30.0     64     11  88.58%  1.771    31.4
-21     4   89.16%  1.783    31.2     43     8   88.02%  1.760    31.6     88498  2   89.74%  1.795    31.0
-22     7   90.13%  1.802    30.8     44     6   86.81%  1.736    32.1
+1      4   98.74%  1.975    27.9     23     5   92.48%  1.850    30.0     45     10  98.96%  1.979    27.8
+2      3   98.36%  1.967    28.0     24     5   90.25%  1.805    30.8     46     8   95.88%  1.917    28.8
+3      7   98.52%  1.970    27.9     25     2   97.66%  1.953    28.2     47     6   90.15%  1.803    30.9
+4      2   96.00%  1.920    28.8     26     10  92.26%  1.845    30.0     48     8   99.07%  1.982    27.8
+5      6   94.89%  1.898    29.1     27     8   96.67%  1.933    28.5     49     5   98.53%  1.970    28.0
+6      10  97.63%  1.953    28.2     28     3   98.42%  1.968    28.0     50     8   94.38%  1.888    29.3
+7      6   97.03%  1.941    28.4     29     7   97.88%  1.958    28.2     51     3   98.49%  1.970    28.0
+8      6   97.90%  1.958    28.2     30     4   97.09%  1.942    28.4     52     9   96.16%  1.923    28.7
+9      6   96.09%  1.922    28.7     31     4   97.44%  1.949    28.3     53     2   98.02%  1.960    28.1
+10     11  98.07%  1.962    28.1     32     9   95.13%  1.903    29.1     54     9   99.38%  1.987    27.7
+11     4   89.25%  1.785    31.2     33     5   96.64%  1.933    28.6     55     7   95.72%  1.914    28.8
+12     11  97.56%  1.951    28.3     34     6   97.31%  1.946    28.3     56     3   93.68%  1.873    29.5
+13     11  96.49%  1.930    28.6     35     10  95.59%  1.912    28.9     57     2   97.77%  1.955    28.2
+14     11  96.54%  1.931    28.6     36     7   97.15%  1.943    28.4     58     6   95.41%  1.908    29.0
+15     11  97.60%  1.952    28.2     37     5   90.45%  1.809    30.8     59     10  97.87%  1.957    28.2
+16     11  97.66%  1.953    28.2     38     2   97.78%  1.956    28.2     60     3   96.70%  1.934    28.5
+17     6   95.91%  1.918    28.8     39     10  97.13%  1.942    28.4     61     5   97.53%  1.951    28.3
+18     8   94.32%  1.887    29.3     40     6   99.75%  1.995    27.6     62     3   96.03%  1.921    28.7
+19     7   98.20%  1.964    28.0     41     3   97.36%  1.947    28.3     63     2   96.58%  1.932    28.6
+20     4   95.90%  1.918    28.8     42     8   98.58%  1.972    27.9     64     11  96.53%  1.930    28.6
+21     4   97.40%  1.948    28.3     43     8   98.17%  1.963    28.1     88498  2   96.71%  1.934    28.5
+22     7   93.85%  1.877    29.5     44     6   99.06%  1.981    27.8
 =====  ==  ======  =======  =======  =====  ==  ======  =======  =======  =====  ==  ======  =======  =======
 
-At the default start every seed meets target 1 and 1.7 columns, with 86.40% to 93.52% (median
-90.01%) and 1.728 to 1.870 columns. The figure depends on the start as much as on the seed.
-``make perf-starts`` runs each seed with its first AR handshake in each of the 16 consecutive cycles
-from its default start, k to k + 15, and prints the spread per seed and over all 1,040 runs. It
-takes about 7.5 hours of CPU and runs outside CI:
+At the default start every seed meets target 1 and 1.7 columns, with 89.25% to 99.75% (median
+97.13%) and 1.785 to 1.995 columns. The figure depends on the start as much as on the seed, and
+within a seed it changes sharply from one start to the next. ``make perf-starts`` runs each seed at
+24 starts spread evenly from its earliest k, its default start, to k = 1,492, which is tREFI/4 +
+I/4 cycles of the default timing set, so that the starts of every seed cover a whole round of
+per-bank refreshes and one interval more, about 65 cycles apart. It also runs five starts at which
+the target was once found missed: seed 11 at k = 88, 85741 at 149, 52 at 71, 24577 at 1,435 and 33
+at 1,325. The sweep takes about 6 hours of CPU and runs outside CI:
 
 ==============================  ======  ======  =======  ============
-Measure, 1,040 runs             Lowest  Median  Highest  Runs below
+Measure, 1,565 runs             Lowest  Median  Highest  Runs below
 ==============================  ======  ======  =======  ============
-DFI data phases busy            83.15%  90.68%  95.36%   9 below 85%
-Columns per pseudo-channel      1.663   1.813   1.907    9 below 1.7
+DFI data phases busy            88.10%  97.21%  99.96%   none below 85%
+Columns per pseudo-channel      1.762   1.944   1.999    none below 1.7
 ==============================  ======  ======  =======  ============
 
-Nine runs miss target 1, at 83.15% to 84.66%, each also below 1.7 columns: seed 1 at k = 11, 4 at
-15, 14 at 18, 34 at 14, 35 at 23, 43 at 19, 45 at 11 and 24, and 53 at 8. ``make regress`` runs
-them as known issues. ``make test`` runs seed 27 at k = 37, 38 at 36, 51 at 37 and 88498 at 24, the
-starts at which the target was first found missed (76.81% to 83.13% on the tree before the refresh
-steering), and they give 92.37%, 88.40%, 91.75% and 89.80%.
+The lowest run is seed 57 at k = 455. ``make test`` runs seed 1 at its default start and nine
+starts at which target 1 was once missed, seed 27 at k = 37, 38 at 36, 51 at 37, 88498 at 24 and
+the five above, and ``make regress`` runs nine more (seed 1 at k = 11, 4 at 15, 14 at 18, 34 at 14,
+35 at 23, 43 at 19, 45 at 11 and 24, and 53 at 8).
 
-The start moves the traffic against the refresh schedule. A REFPB to a bank that a stream is about
-to use holds that stream for about tRFCpb and shifts it against the other three, and nothing pulls
-the streams back into step. Where two streams come to share one bank with different rows, or three
-one bank group, tCCD_L and tRCD take the phases. In two runs of seed 27 before the refresh steering,
-at 84.96% and 92.27%, two streams shared a bank 17.1% and 1.6% of the time and three shared a bank
-group 8.4% and 1.5% of the time, with about the same number of refreshes that delayed an ACT. With
-tREFI raised to 65,535 the same seed gave 96.72% to 99.26% over eight starts. The refresh target now
-passes over banks that a queued request or a pending beat wants (section Refresh). Over the first
-seven starts of every seed and the eighth of seeds 1 to 17 (472 runs) this raised the lowest share
-from 76.14% to 83.21% and the median from 89.66% to 90.44%, and cut the misses from 30 to 4. Most
-refreshes that stall a stream still cannot be steered, because its next burst has not reached the
-controller when the target is chosen.
+The start moves the traffic against the refresh schedule. A stream's requests for its next page
+reach the queues about 35 cycles before it needs the bank, and a REFPB to that bank would hold the
+stream for up to tRFCpb and shift it against the other three. Nothing pulls the streams back into
+step, so where two streams come to share one bank with different rows, or three one bank group,
+tCCD_L and tRCD take the phases until another stall parts them. The refresh target therefore passes
+over the bank ahead of each port before the banks that queued requests or pending beats want
+(section Refresh). Streams can still meet in one bank from their bases alone.
 
 On the earlier tree the default map missed target 1 on seeds 11 and 51 at its default start. In
 both, two ports have bases that agree in byte address bits [14:12] and rows of equal parity, so
@@ -2385,26 +2381,26 @@ queues, the DRAM and on R, while the data bus and each port's R channel are 85% 
 
 Measured by ``perf_stream`` in ``make test`` (seed 1, default map, first AR handshake 4 cycles after
 the cycle that holds T0), with the page-match lookahead, the two-beat splitter, the direct command
-path and the return cut-through:
+path, the return cut-through and the refresh target steered off the banks ahead of the ports:
 
 =======================================================  ====================================
 Measure                                                  Value
 =======================================================  ====================================
 Unloaded page-miss read, AR to R (AR to RD)              19 cycles (11)
 Unloaded page-hit read, AR to R (AR to RD)               14 cycles (6)
-Loaded mean over the window                              30.8 cycles, 72,114 beats
-Beats per port before the queue, queued, after RD        6.8, 7.2, 13.8
-DFI data phases busy                                     90.14%
-Column commands per pseudo-channel per cycle             1.803 (PC0 and PC1)
-Activates, and those that reopen the last closed row     3,801 and 1,425 (19.0 columns per ACT)
-Reopening activates inside a pair of bursts, across      825, 600
+Loaded mean over the window                              27.9 cycles, 78,989 beats
+Beats per port before the queue, queued, after RD        7.4, 5.9, 14.2
+DFI data phases busy                                     98.74%
+Column commands per pseudo-channel per cycle             1.975 (PC0 and PC1)
+Activates, and those that reopen the last closed row     2,786 and 318 (28.4 columns per ACT)
+Reopening activates inside a pair of bursts, across      191, 127
 PREs from expired holds (CNT_HOLD_PRE)                   0
 =======================================================  ====================================
 
 Release 1.0 measured 67.59%, a loaded mean of 42.3 cycles and 7,200 reopening activates of 10,274.
 The unloaded page hit is 8 cycles shorter. With the previous default map (map 1 of section Choice of
 the default map) the same RTL measured 80.24% and a loaded mean of 35.0 cycles, 1.5 cycles over the
-budget. The loaded mean is now 2.7 cycles under it.
+budget. The loaded mean is now 5.6 cycles under it.
 
 Idle data phases
 ~~~~~~~~~~~~~~~~
@@ -2428,18 +2424,18 @@ and cycle, one per pseudo-channel. The causes are tested in this order:
 =========================  ==========  ==========
 Cause (share of phases)    PC0         PC1
 =========================  ==========  ==========
-No read queued             0.01%       0.00%
+No read queued             0.00%       0.00%
 Write or turnaround        0.00%       0.00%
-Refresh                    0.00%       0.01%
-Bank not open              0.35%       0.29%
-Bank in tRCD               1.85%       1.99%
-tCCD_L, one bank group     6.82%       6.37%
-Two reads from one port    0.03%       0.00%
-Ready, not issued          0.80%       1.20%
+Refresh                    0.00%       0.00%
+Bank not open              0.03%       0.04%
+Bank in tRCD               0.20%       0.18%
+tCCD_L, one bank group     0.79%       0.72%
+Two reads from one port    0.00%       0.00%
+Ready, not issued          0.25%       0.33%
 =========================  ==========  ==========
 
-Seed 1 gives 90.14%. Under the default map a port stays on one page per pseudo-channel for
-eight bursts, and the lookahead keeps that page open between them, so only 1,425 of the 3,801
+Seed 1 gives 98.74%. Under the default map a port stays on one page per pseudo-channel for
+eight bursts, and the lookahead keeps that page open between them, so only 318 of the 2,786
 activates reopen the row last closed in their bank. The largest cause left is tCCD_L: two ports
 whose streams are in one bank group of a pseudo-channel share its one column per cycle until one of
 them moves on. The figures of the previous default map, of the other maps tried, of the other
